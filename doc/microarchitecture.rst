@@ -1,0 +1,267 @@
+Chivilcoy-BP microarchitecture
+==============================
+
+The decoder core is a seven-stage row pipeline shared by seven units.
+``chv_bt`` issues one table row per cycle and owns the valid bit and the
+flags of every stage. Each unit keeps the stage registers of the data it
+needs and loads them under the two advance enables that ``chv_bt`` drives.
+``chv_top`` only connects the units; its wire names are the interface names
+used below.
+
+Units
+-----
+
+==============  ==============================================================
+Unit            Contents
+==============  ==============================================================
+``chv_regs_q``  s_axil register file, job queue (4 entries, settings and tag),
+                completion queue (8), counters, interrupt, commit request and
+                refusal, submit checks, abort routing
+``chv_code``    s_axi slave, edge-table memory, occurrence-flag memory, two
+                prior buffers, check pass, row read and decode (IS and DE)
+``chv_cnu``     working check-state memory, R_old reconstruction (RD),
+                segmented min1, min2, position and sign scan (SC), new
+                check state and R_new (WB)
+``chv_vnu``     banked per-variable state in flops (posterior, pending,
+                previous hard decision, unsatisfied touch, history), pending
+                stall and write-to-read bypass, Q and messages (RD), posterior
+                update (WB), late flips, touch and history update (OS), last
+                and best hard-decision arrays
+``chv_synd``    s_axis intake and pairing, two syndrome buffers, syndrome
+                gather (DE), per-check parities and sweep summary (PA),
+                result formatter on m_axis
+``chv_bt``      run controller: job start, initialization, sweep issue,
+                stage valids, stall and hold, stop rule and decisions, hard
+                decision copies, result fields; later the snapshot memory and
+                the search
+``chv_osc``     offer filtering, K-best selection and the LFSR (search only)
+==============  ==============================================================
+
+Row pipeline
+------------
+
+======  ============  =========================================================
+Stage   Cycle         Work
+======  ============  =========================================================
+IS      issue         ``chv_code`` reads the edge-table and flag memories at
+                      ``is_row``
+DE      decode        memory outputs valid; ``chv_code`` decodes the row into
+                      lane signals (combinational); ``chv_cnu`` reads the
+                      check-state row; ``chv_synd`` gathers the syndrome bits
+                      of the row's checks; ``chv_vnu`` maps lanes to banks
+RD      read          ``chv_vnu`` checks pending bits, reads posteriors and
+                      previous hard decisions through the read crossbar (with
+                      bypass from WB), sets pending bits, forms Q and the
+                      6-bit messages; ``chv_cnu`` forms ``rd_r_old``
+SC      scan          ``chv_cnu`` runs the segmented scans on ``sc_msg``
+WB      write back    ``chv_cnu`` forms ``wb_r_new`` and writes the check state;
+                      ``chv_vnu`` writes ``sat8(Q + R_new)``, clears pending
+                      bits, writes h(v) at last occurrences, finds late flips
+PA      parity        ``chv_synd`` computes fast and exact parities and adds
+                      the row's counts to the sweep summary
+OS      offer         ``chv_vnu`` updates unsatisfied-touch bits and histories
+                      and presents offers at last occurrences
+======  ============  =========================================================
+
+A row's stage register loads at the end of the cycle in which its stage
+advances. ``pipe_adv_front`` advances IS, DE and RD. ``pipe_adv_back``
+advances SC and WB. PA and OS always advance.
+
+* ``rd_stall`` (from ``chv_vnu``, combinational in RD) is high when the RD row
+  is valid, is not a parity-only row, and one of its active slots names a
+  variable whose pending bit is set and that WB is not writing in this cycle.
+* ``wb_hold`` (inside ``chv_bt``) is high when the WB row is the first row of a
+  sweep and the previous sweep's decision has not yet been taken.
+* ``pipe_adv_back = ~wb_hold`` and ``pipe_adv_front = pipe_adv_back &
+  ~rd_stall``. A stall at RD sends a bubble into SC; a hold at WB sends a
+  bubble into PA.
+
+Data registers of a stage may load while the stage's valid bit is low. Every
+consumer qualifies data with the stage valid from ``chv_bt``.
+
+The posterior loop is two cycles. A row that reads a variable in RD at cycle
+t writes it in WB at t + 2, and a dependent row can read it in RD at t + 2
+through the bypass. A dependent row directly behind its producer therefore
+stalls one cycle, which is the 2W term of IC.
+
+Sweep boundary
+~~~~~~~~~~~~~~
+
+The last row of sweep k is in PA at cycle t. ``chv_synd`` registers the sweep
+summary at the end of t and pulses ``sum_valid`` in t + 1 with ``sum_unsat``,
+``sum_late`` and ``sum_exact``. ``chv_bt`` takes the decision in t + 1
+(combinationally from the summary) and acts at the end of t + 1. The first
+row of sweep k + 1 is held in WB until that cycle, so its write and the hard
+decision copies happen on the same clock edge. The copies read the state
+before that edge, which is the final state of sweep k. Sweep k + 1 is issued
+directly behind sweep k, so only the one-cycle hold appears between sweeps.
+
+When a decision ends the job, the rows of the next sweep still in the
+pipeline are dropped. Their pending bits stay set until the next job's
+initialization clears every variable's state.
+
+Interface signals
+-----------------
+
+Stage names give the cycle in which a signal is valid. "Comb." means driven
+combinationally from the producer's registers or memory outputs in that
+cycle; "reg." means driven from a register of the producer.
+
+Pipeline control (from ``chv_bt``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+==================  ========================  =====================================
+Signal              To                        Meaning
+==================  ========================  =====================================
+``pipe_adv_front``  all                       IS, DE and RD advance (comb.)
+``pipe_adv_back``   cnu, vnu, synd            SC and WB advance (comb.)
+``is_valid``        code                      a row is issued; the memories are
+                                              read when ``is_valid &
+                                              pipe_adv_front``
+``is_row``          code                      row index
+``de_valid/_row``   cnu, vnu, synd            DE stage valid and row
+``rd_valid/_row``   cnu, vnu                  RD stage valid and row
+``rd_zero_r``       cnu                       first sweep of the job, R_old = 0
+``rd_parity``       vnu                       parity-only row: no stall, no
+                                              pending set
+``sc_valid``        cnu, vnu
+``wb_valid/_row``   cnu, vnu                  WB stage valid and row; a write
+                                              happens when ``wb_valid &
+                                              pipe_adv_back & ~wb_parity``
+``wb_parity``       cnu, vnu                  parity-only row: no writes
+``pa_valid``        vnu, synd                 PA stage valid
+``pa_parity``       synd                      parity-only row: count exact only
+``pa_last_row``     synd                      last row of its sweep or pass
+``os_valid``        vnu                       OS stage valid
+==================  ========================  =====================================
+
+The parity-only pass issues rows 0 to W-1 with the parity flag. Its rows read
+h(v) through the normal path; nothing is written and no pending bit is set.
+
+Decoded row (from ``chv_code``, DE, comb.)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+==================  ========================================================
+Signal              Meaning
+==================  ========================================================
+``de_lane_var``     variable index of each slot, ``VAR_W`` bits a lane
+``de_lane_valid``   slot is active (below the sum of the row's weights)
+``de_lane_first``   slot is its variable's first occurrence in table order
+``de_lane_last``    slot is its variable's last occurrence
+``de_lane_desc``    descriptor index of the slot's check, ``DESC_W`` bits
+``de_lane_pos``     position of the slot within its check, 4 bits
+``de_desc_valid``   descriptor is valid
+``de_desc_check``   check index of each descriptor, ``CHK_W`` bits
+``de_slots``        number of active slots of the row
+==================  ========================================================
+
+The memory outputs hold while ``pipe_adv_front`` is low, so the DE signals
+stay valid through a stall. Lane signals of inactive lanes are don't-care.
+
+Messages
+~~~~~~~~
+
+==================  ============  ======  =============================================
+Signal              From, to      Stage   Meaning
+==================  ============  ======  =============================================
+``rd_r_old``        cnu, vnu      RD      6-bit signed R_old per lane (comb.), zero
+                                          when ``rd_zero_r``
+``rd_desc_synd``    synd, cnu     RD      syndrome bit per descriptor (reg.)
+``sc_msg``          vnu, cnu      SC      ``sat6(Q)`` per lane (reg.)
+``wb_r_new``        cnu, vnu      WB      6-bit signed R_new per lane (comb.)
+``pa_hd_new``       vnu, synd     PA      hard decision after the update (reg.)
+``pa_prev_hd``      vnu, synd     PA      h(v) read in RD (reg.)
+``pa_late``         vnu, synd     PA      late flip per lane (reg.)
+``os_check_unsat``  synd, vnu     OS      fast parity per descriptor (reg.)
+==================  ============  ======  =============================================
+
+``chv_cnu`` stores, per row, ``LANES`` R signs and per descriptor min1n,
+min2n (5 bits each) and pos (4 bits), ``CS_ROW_W`` bits in all, in a
+two-port memory of ``W_MAX`` rows read in DE and written in WB. Because a row
+can be read again before its previous write lands (W below 3, or a stalled
+RD row), ``chv_cnu`` forwards a WB write of the same row into the RD row's
+registers and replaces memory data read in the cycle of a same-row write.
+
+Sweep summary (from ``chv_synd`` to ``chv_bt``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``sum_valid`` pulses one cycle after the last row of a sweep or of a
+parity-only pass leaves PA. ``sum_unsat`` counts valid descriptors with fast
+parity 1, ``sum_late`` the late flips, and ``sum_exact`` valid descriptors
+with exact parity 1. For a parity-only pass only ``sum_exact`` is defined.
+U is ``sum_unsat + sum_late``.
+
+Initialization and copies
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``chv_bt`` reads the job's prior buffer one bank row per cycle
+(``prior_rd_en``, ``prior_rd_row``; buffer ``run_prior_buf``).
+``prior_rd_data`` from ``chv_code`` holds ``LANES`` priors of variables
+``row * LANES + lane`` one cycle later and holds while not read. ``chv_bt``
+then pulses ``init_wr_en`` with ``init_wr_row``, and ``chv_vnu`` writes every
+bank at that row: P = prior (-32 read as -31), pending 0, h = prior < 0,
+touch 0, history 0. Rows 0 to ``ceil(N/LANES) - 1`` are initialized.
+
+``copy_last`` copies every posterior sign into the last hard-decision array,
+``copy_best_post`` into the best array, and ``copy_best_last`` the last array
+into the best array. All take the values before the clock edge, so
+``copy_best_last`` together with ``copy_last`` moves the older decision.
+``chv_synd`` reads the best array as 64-bit words (``corr_word_addr``,
+``corr_word`` comb.) while it sends the correction.
+
+Jobs and results
+~~~~~~~~~~~~~~~~
+
+The job queue in ``chv_regs_q`` is four slots with a head and a tail. A
+submit pushes the settings at the tail and pulses ``jobq_push`` with the slot,
+tag and ``jobq_push_wait`` (the job needs a syndrome, it was not rejected at
+submit). ``chv_synd`` keeps its own state per slot and orders waiting jobs by
+their distance from ``jobq_head_slot``. ``abort_queued`` with ``abort_slot``
+tells ``chv_synd`` that a queued job no longer waits.
+
+``chv_bt`` starts the head job with a ``job_start`` pulse, which pops the
+queue and ``chv_synd``'s slot, when the job queue is not empty, no job runs,
+and the head is rejected (``jobq_head_err``), aborted
+(``jobq_head_aborted``), failed at intake (``head_synd_err``) or has its
+syndrome (``head_synd_ready``, buffer ``head_synd_buf``). The error codes'
+priority is submit error, then intake error, then abort. ``run_active``
+stays high from ``job_start`` until ``result_done``. ``run_decoding`` is high
+from ``job_start`` until the result is handed over and names the job that an
+abort of ``run_tag`` reaches. ``synd_release`` frees the job's syndrome
+buffer when decoding ends or when a job starts without decoding.
+
+The result is handed over with ``res_valid`` and ``res_ready``. ``chv_synd``
+sends the header and, when ``res_corr`` is set, ``ceil(code_n/64)`` words of
+the best array, then pulses ``result_done`` with the tag, status and error
+code in the cycle after the last beat is accepted. ``chv_regs_q`` pushes the
+completion record and counts. ``result_busy`` is high while a packet is
+being sent.
+
+``abort_run`` is a pulse from ``chv_regs_q`` when an ``ABORT`` write names
+``run_tag`` while ``run_decoding``. ``chv_bt`` ends a job in initialization at
+once and a decoding job at its next sweep boundary.
+
+Performance pulses from ``chv_bt``: ``perf_sweep`` once per completed sweep,
+``perf_cycle`` in every counted sweep cycle, and ``perf_slots`` with the
+row's ``de_slots`` in the cycle a sweep row leaves DE (zero otherwise).
+
+Memories
+--------
+
+================  ==========================================  ======  ==========
+Memory            Organization (large build)                  Ports   Unit
+================  ==========================================  ======  ==========
+edge table        320 rows: 64 slots x 13 bits, 16 descriptors  1P      chv_code
+                  x 19 bits, layer end
+occurrence flags  320 rows x 128 bits                          1P      chv_code
+priors            2 x 64 rows x 384 bits                       1P      chv_code
+check state       320 rows x 288 bits                          2P      chv_cnu
+per-variable      64 banks x 64 rows x 19 bits, flops          --      chv_vnu
+syndromes         2 x 2048 bits, flops                         --      chv_synd
+hard decisions    2 x 4096 bits, flops                         --      chv_vnu
+================  ==========================================  ======  ==========
+
+Memories sit behind ``chv_ram_1p`` and ``chv_ram_2p``. Both have a read
+latency of one cycle and hold their read data while not read. The two-port
+wrapper gives undefined data for a read and write of one address in one
+cycle.

@@ -1,0 +1,11 @@
++incdir+rtl
++define+CHV_SMALL
+rtl/chv_ram_1p.v
+rtl/chv_ram_2p.v
+rtl/chv_regs_q.v
+rtl/chv_code.v
+rtl/chv_cnu.v
+rtl/chv_vnu.v
+rtl/chv_synd.v
+rtl/chv_bt.v
+rtl/chv_top.v
