@@ -1,0 +1,47 @@
+POPPY ?= poppy
+GATESYN ?= gatesyn
+LAYPNR ?= laypnr
+EQCHECK ?= eqcheck
+VERILATOR ?= verilator
+SLANG ?= slang
+
+NPROC := $(shell nproc)
+
+# tools each step needs
+LINT_TOOLS = $(VERILATOR) $(SLANG)
+ELAB_TOOLS = $(GATESYN)
+SYNTH_TOOLS = $(GATESYN)
+ifeq ($(SIM),verilator)
+SIM_TOOLS = $(VERILATOR)
+else
+SIM_TOOLS = $(POPPY)
+endif
+
+check_tools = @for tool in $(1); do \
+	  command -v $$tool >/dev/null 2>&1 || { echo "missing tool: $$tool" >&2; exit 1; }; \
+	done
+
+# lint, $(call ...,file list,top)
+VERILATOR_CMD = $(VERILATOR) --lint-only -Wall -Mdir build/lint rtl/lint_waivers.vlt -f $(1) --top-module $(2)
+SLANG_CMD = $(SLANG) --quiet --error-limit 50 -f $(1) --top $(2)
+
+# elaboration check, $(call ...,file list,top)
+ELAB_CMD = $(GATESYN) lint --top $(2) --rules chip --no-latches --portable -f $(1)
+
+# simulation templates filled in by the test runner
+ifeq ($(SIM),verilator)
+SIM_COMPILE = $(VERILATOR) --binary --timing --assert -Wno-fatal -j $(NPROC) -Mdir {work}/obj -f {filelist} --top-module {top}
+SIM_RUN = {work}/obj/V{top} +verilator+seed+{seed} +verilator+rand+reset+2 {plusargs}
+else
+SIM_COMPILE = $(POPPY) elab -f {filelist} --top {top}
+SIM_RUN = $(POPPY) sim -f {filelist} --top {top} --seed {seed} {plusargs}
+endif
+
+# synthesis on IHP SG13G2 at the slow corner, $(call ...,file list,top,netlist)
+include syn/sram_macros.mk
+STDCELL_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell
+SYNTH_LIBS = $(STDCELL_DIR)/lib/sg13g2_stdcell_slow_1p08V_125C.lib $(SRAM_SLOW_LIBS)
+SYNTH_LEFS = $(STDCELL_DIR)/lef/sg13g2_tech.lef $(STDCELL_DIR)/lef/sg13g2_stdcell.lef $(SRAM_LEFS)
+SYNTH_CMD = $(GATESYN) --top $(2) $(addprefix --lib ,$(SYNTH_LIBS)) $(addprefix --lef ,$(SYNTH_LEFS)) \
+	--sdc syn/chv_top.sdc --same-polarity --threads $(NPROC) -D CHV_SRAM_MACROS -f $(1) \
+	--stat $(basename $(3)).stat -o $(3)
