@@ -435,7 +435,7 @@ Beat    Bits        Field
 0       [11:8]      status: 0 success, 1 invalid, 2 aborted, 3 rejected
 0       [12]        correction follows
 0       [23:16]     error code (rejected jobs), otherwise zero
-0       [31:24]     iterations: plain-BP sweeps run
+0       [31:24]     iterations, see `Stop rule`_
 0       [47:32]     trials started
 0       [63:48]     best U, zero on success
 1       [23:0]      sweeps completed, plain BP and trials together
@@ -536,22 +536,24 @@ At the end of every sweep k the decision is taken in this order:
 
 1. Exact path. If sweep k is not the first sweep of the job and X = 0, the
    hard decision at the end of the previous sweep satisfies the syndrome. The
-   job ends with success, that hard decision as the correction, and
-   iterations = k - 1 if the previous sweep was a plain-BP sweep.
-2. Fast path. If U = 0 the job ends with success and the hard decision of
-   sweep k, iterations = k for a plain-BP sweep.
+   job ends with success and that hard decision as the correction.
+2. Fast path. If U = 0 the job ends with success and the hard decision at
+   the end of sweep k.
 3. Minimum. If U is below the job-wide minimum (initially above any
    value), the minimum becomes U and the best hard decision becomes the hard
    decision at the end of sweep k.
 
-When the last sweep of the job has U > 0 and X > 0 or is the first sweep, and
-had at least one late flip, one parity-only pass follows: it computes the
-exact parities of that sweep's final hard decision without changing any
-state. If all are zero the job ends with success and that hard decision.
-Where the job's last sweep had no late flip, its fast path was already exact
-and no pass runs. The last sweep of a job is the last plain-BP sweep when the
-search is off or finds nothing to try, and otherwise the last sweep of the
-last trial.
+The last sweep of a job is the last plain-BP sweep when the search is off or
+has nothing to try, and otherwise the last sweep of the last trial. When the
+last sweep ends without success and had at least one late flip, one
+parity-only pass follows. It computes the exact parities of that sweep's
+final hard decision without changing any state, and when all are zero the
+job ends with success and that hard decision. When the last sweep had no
+late flip, its fast path was already exact and no pass runs.
+
+A successful plain-BP sweep k reports iterations = k, also when the exact
+path finds it during sweep k + 1. Success in a trial or in the parity-only
+pass after a trial reports iterations equal to the maximum iterations.
 
 A job that ends without success has status invalid, the best hard decision
 as its correction and the job-wide minimum U as best U.

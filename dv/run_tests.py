@@ -1,0 +1,291 @@
+#!/usr/bin/env python3
+import argparse
+import concurrent.futures
+import os
+import re
+import shlex
+import signal
+import subprocess
+import sys
+import time
+from dataclasses import dataclass, field
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+KINDS = ("py", "unit", "top")
+BUILDS = ("large", "small")
+TOP_FILES = "dv/tb/tb_top.f"
+TOP_MODULE = "tb_top"
+
+BAD_LINE = re.compile(r"^(\[\d+\]\s*)?%?(ERROR|FATAL|Error|Fatal)\b")
+PASS_LINE = re.compile(r"^\s*TEST PASSED\b")
+PYTEST_PASSED = re.compile(r"\b\d+ passed\b")
+
+
+@dataclass
+class Test:
+    kind: str
+    build: str
+    name: str
+    seed: str
+    plusargs: list
+    label: str = ""
+    log: Path = None
+    status: str = ""
+    reason: str = ""
+    seconds: float = 0.0
+    known: str = ""
+
+    @property
+    def key(self):
+        if self.kind == "unit":
+            return ("unit", self.build, self.name)
+        return (self.kind, self.build)
+
+
+@dataclass
+class Build:
+    key: tuple
+    work: Path
+    filelist: Path
+    top: str
+    log: Path
+    error: str = ""
+    missing: list = field(default_factory=list)
+
+
+def read_lines(path):
+    for number, raw in enumerate(path.read_text().splitlines(), 1):
+        line = raw.split("#", 1)[0].strip()
+        if line:
+            yield number, line.split()
+
+
+def read_testlist(path):
+    tests = []
+    for number, words in read_lines(path):
+        if len(words) < 4 or words[0] not in KINDS:
+            sys.exit(f"{path}:{number}: expected '<kind> <build> <name> <seed> [plusargs]', kind one of {KINDS}")
+        kind, build, name, seed = words[:4]
+        if kind != "py" and build not in BUILDS:
+            sys.exit(f"{path}:{number}: build must be one of {BUILDS}")
+        if not seed.isdigit():
+            sys.exit(f"{path}:{number}: seed must be a decimal number")
+        tests.append(Test(kind, build, name, seed, words[4:]))
+    return tests
+
+
+def read_known_issues(path):
+    known = {}
+    if path.exists():
+        for number, words in read_lines(path):
+            if len(words) < 3:
+                sys.exit(f"{path}:{number}: expected '<name> <build> <reason>'")
+            known[(words[0], words[1])] = " ".join(words[2:])
+    return known
+
+
+def run_logged(command, log, timeout, env=None):
+    header = f"# {command}\n"
+    start = time.monotonic()
+    with open(log, "w") as out:
+        out.write(header)
+        out.flush()
+        process = subprocess.Popen(
+            command,
+            shell=True,
+            cwd=ROOT,
+            env=env,
+            stdin=subprocess.DEVNULL,
+            stdout=out,
+            stderr=subprocess.STDOUT,
+            start_new_session=True,
+        )
+        try:
+            returncode = process.wait(timeout=timeout)
+            timed_out = False
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            returncode = process.wait()
+            timed_out = True
+    text = log.read_text(errors="replace")[len(header):]
+    return returncode, timed_out, text, time.monotonic() - start
+
+
+def template(name):
+    value = os.environ.get(name, "").strip()
+    if not value:
+        sys.exit(f"{name} is not set: run the tests through 'make test', which takes it from tools/tools.mk")
+    return value
+
+
+def prepare_build(key, sim_root):
+    kind, build = key[0], key[1]
+    work = sim_root / "_".join(key)
+    work.mkdir(parents=True, exist_ok=True)
+    rtl_list = f"rtl/chv_{build}.f"
+    if kind == "top":
+        bench_list, top = TOP_FILES, TOP_MODULE
+    else:
+        bench_list, top = f"dv/unit/{key[2]}.f", key[2]
+    filelist = work / "files.f"
+    filelist.write_text(f"-f {rtl_list}\n-f {bench_list}\n")
+    missing = [name for name in (rtl_list, bench_list) if not (ROOT / name).exists()]
+    return Build(key, work, filelist, top, work / "compile.log", missing=missing)
+
+
+def compile_build(target, compile_template, timeout):
+    if target.missing:
+        target.error = "missing " + ", ".join(target.missing)
+        target.log.write_text(target.error + "\n")
+        return target
+    command = compile_template.format(
+        filelist=shlex.quote(str(target.filelist)),
+        top=target.top,
+        work=shlex.quote(str(target.work)),
+    )
+    returncode, timed_out, _, _ = run_logged(command, target.log, timeout)
+    if timed_out:
+        target.error = f"compile timed out after {timeout} s"
+    elif returncode != 0:
+        target.error = f"compile failed with exit code {returncode}"
+    return target
+
+
+def judge(test, returncode, timed_out, text, timeout):
+    if timed_out:
+        return f"timed out after {timeout} s"
+    if returncode != 0:
+        return f"exit code {returncode}"
+    lines = text.splitlines()
+    if test.kind == "py":
+        if not any(PYTEST_PASSED.search(line) for line in lines):
+            return "pytest ran no test"
+        return ""
+    bad = next((line.strip() for line in lines if BAD_LINE.match(line)), None)
+    if bad:
+        return bad[:160]
+    if not any(PASS_LINE.match(line) for line in lines):
+        return "no TEST PASSED line"
+    return ""
+
+
+def run_test(test, targets, run_template, timeout):
+    if test.kind == "py":
+        env = dict(os.environ, CHV_SEED=test.seed)
+        python = shlex.quote(os.environ.get("PYTHON") or sys.executable)
+        command = f"{python} -m pytest -q -p no:cacheprovider {shlex.quote('dv/py/' + test.name)}"
+    else:
+        env = None
+        target = targets[test.key]
+        if target.error:
+            test.status, test.reason = "FAIL", f"{target.error} (see {target.log.relative_to(ROOT)})"
+            return test
+        plusargs = [f"+SEED={test.seed}"] + test.plusargs
+        if test.kind == "top":
+            plusargs.insert(0, f"+TEST={test.name}")
+        command = run_template.format(
+            filelist=shlex.quote(str(target.filelist)),
+            top=target.top,
+            work=shlex.quote(str(target.work)),
+            seed=test.seed,
+            plusargs=" ".join(shlex.quote(arg) for arg in plusargs),
+        )
+    returncode, timed_out, text, test.seconds = run_logged(command, test.log, timeout, env)
+    test.reason = judge(test, returncode, timed_out, text, timeout)
+    test.status = "FAIL" if test.reason else "PASS"
+    return test
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Run the test list and report one line per test.")
+    parser.add_argument("--testlist", type=Path, default=ROOT / "dv/tests/testlist.txt")
+    parser.add_argument("--known-issues", type=Path, default=ROOT / "dv/tests/known_issues.txt")
+    parser.add_argument("--kind", choices=KINDS, help="run only tests of this kind")
+    parser.add_argument("--build", choices=BUILDS, help="run only simulations of this build")
+    parser.add_argument("--name", help="run only tests whose name matches this regular expression")
+    parser.add_argument("--timeout", type=int, default=int(os.environ.get("TEST_TIMEOUT", "900")),
+                        help="wall-clock limit of one test in seconds")
+    parser.add_argument("--compile-timeout", type=int, default=1800)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    args = parser.parse_args()
+
+    if not args.testlist.exists():
+        sys.exit(f"test list {args.testlist} is missing")
+    tests = read_testlist(args.testlist)
+    known = read_known_issues(args.known_issues)
+
+    # selection
+    selected, skipped = [], []
+    for test in tests:
+        if args.kind and test.kind != args.kind:
+            skipped.append((test, f"kind is not {args.kind}"))
+        elif args.build and test.kind != "py" and test.build != args.build:
+            skipped.append((test, f"build is not {args.build}"))
+        elif args.name and not re.search(args.name, test.name):
+            skipped.append((test, f"name does not match {args.name}"))
+        else:
+            selected.append(test)
+    if not selected:
+        print("no test selected")
+        print(f"0 passed, 0 failed, {len(skipped)} skipped" if skipped else "0 passed, 0 failed")
+        return 1
+
+    # logs
+    log_root = ROOT / "build/tests"
+    log_root.mkdir(parents=True, exist_ok=True)
+    for index, test in enumerate(selected):
+        test.label = f"{test.kind} {test.build} {test.name} {test.seed}"
+        stem = f"{test.kind}_{test.build}_{test.name}_{test.seed}".replace("/", "-").replace(":", "-")
+        if any(other.label == test.label for other in selected[:index]):
+            stem += f"_{index}"
+        test.log = log_root / f"{stem}.log"
+        test.known = known.get((test.name, test.build), "")
+
+    # compiles
+    targets = {}
+    needs_simulator = any(test.kind != "py" for test in selected)
+    run_template = template("SIM_RUN") if needs_simulator else ""
+    if needs_simulator:
+        compile_template = template("SIM_COMPILE")
+        sim_root = ROOT / "build/sim"
+        keys = sorted({test.key for test in selected if test.kind != "py"})
+        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            prepared = [prepare_build(key, sim_root) for key in keys]
+            for target in pool.map(lambda item: compile_build(item, compile_template, args.compile_timeout), prepared):
+                targets[target.key] = target
+                state = f"failed: {target.error}" if target.error else "done"
+                print(f"compile {' '.join(target.key)} {state}", flush=True)
+
+    # runs
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_test, test, targets, run_template, args.timeout) for test in selected]
+        for future in concurrent.futures.as_completed(futures):
+            test = future.result()
+            status = test.status
+            if test.known and status == "FAIL":
+                status = "KNOWN"
+            line = f"{status:5} {test.label} ({test.seconds:.1f} s)"
+            if test.reason:
+                line += f": {test.reason}"
+            if test.known and test.status == "PASS":
+                line += ": listed as known failing, remove it from the known issues"
+            print(line, flush=True)
+
+    passed = sum(test.status == "PASS" for test in selected)
+    known_failing = sum(test.status == "FAIL" and bool(test.known) for test in selected)
+    failed = sum(test.status == "FAIL" and not test.known for test in selected)
+    print(f"logs in {log_root.relative_to(ROOT)}")
+    if known_failing:
+        print(f"{known_failing} known failing, not counted")
+    for test, reason in skipped:
+        print(f"skipped {test.kind} {test.build} {test.name} {test.seed}: {reason}")
+    summary = f"{passed} passed, {failed} failed"
+    if skipped:
+        summary += f", {len(skipped)} skipped"
+    print(summary)
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

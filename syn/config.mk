@@ -1,0 +1,35 @@
+CHV_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+CHV_BUILD ?= small
+
+include $(CHV_ROOT)/syn/sram_macros.mk
+
+export DESIGN_NAME = chv_top
+export DESIGN_NICKNAME = chv_$(CHV_BUILD)
+export PLATFORM = ihp-sg13g2
+
+# sources and include folders of a file list and of the lists it names, paths from the repository root
+chv_words = $(if $(1),$(foreach word,$(shell cat $(CHV_ROOT)/$(1)),$(if $(filter %.f,$(word)),$(call chv_words,$(word)),$(word))))
+CHV_WORDS := $(call chv_words,rtl/chv_$(CHV_BUILD).f)
+
+export VERILOG_FILES = $(addprefix $(CHV_ROOT)/,$(filter %.v,$(CHV_WORDS)))
+export VERILOG_INCLUDE_DIRS = $(addprefix $(CHV_ROOT)/,$(subst +, ,$(patsubst +incdir+%,%,$(filter +incdir+%,$(CHV_WORDS)))))
+export VERILOG_DEFINES = -D CHV_SRAM_MACROS $(if $(filter small,$(CHV_BUILD)),-D CHV_SMALL)
+export SDC_FILE = $(CHV_ROOT)/syn/chv_top.sdc
+
+# macros
+export ADDITIONAL_LEFS = $(SRAM_LEFS)
+export ADDITIONAL_GDS = $(SRAM_GDS)
+export ADDITIONAL_SLOW_LIBS = $(SRAM_SLOW_LIBS)
+export ADDITIONAL_FAST_LIBS = $(SRAM_FAST_LIBS)
+export ADDITIONAL_TYP_LIBS = $(SRAM_TYP_LIBS)
+export MACRO_PLACE_HALO = 20 20
+
+# corners and floorplan
+export CORNERS = slow fast
+export HOLD_SLACK_MARGIN = 0.2
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.6
+export USE_FILL = 1
+
+# fill cells only, because the decap cells break rule M1.b in the kit's DRC deck
+export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
