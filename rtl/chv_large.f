@@ -1,6 +1,8 @@
 +incdir+rtl
 rtl/chv_ram_1p.v
 rtl/chv_ram_2p.v
+rtl/chv_osc_merge.v
+rtl/chv_osc.v
 rtl/chv_regs_q.v
 rtl/chv_code.v
 rtl/chv_cnu.v

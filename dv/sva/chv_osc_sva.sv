@@ -1,0 +1,154 @@
+module chv_osc_sva #(
+    parameter LANES     = 64,
+    parameter SNAPSHOTS = 4,
+    parameter VAR_W     = 12,
+    parameter WORD_W    = 33,
+    parameter K_MAX     = 16
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                       seed_load,
+    input logic [               15:0] seed,
+    input logic [                4:0] job_k,
+    input logic [      SNAPSHOTS-1:0] forced_mask,
+    input logic [SNAPSHOTS*VAR_W-1:0] forced_var,
+
+    input logic                   os_valid,
+    input logic                   os_last_row,
+    input logic [      LANES-1:0] os_offer,
+    input logic [LANES*VAR_W-1:0] os_offer_var,
+
+    input logic                   list_valid,
+    input logic [            4:0] list_count,
+    input logic [K_MAX*VAR_W-1:0] list_var,
+
+    input logic [            15:0] lfsr,
+    input logic [       LANES-1:0] a_offer,
+    input logic                    b_valid,
+    input logic                    c_valid,
+    input logic [K_MAX*WORD_W-1:0] row_list,
+    input logic [K_MAX*WORD_W-1:0] best_list
+);
+
+  localparam int LATENCY = 4;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  function automatic logic [15:0] lfsr_step(input logic [15:0] state);
+    return {state[14:0], state[15] ^ state[13] ^ state[12] ^ state[10]};
+  endfunction
+
+  function automatic logic sorted(input logic [K_MAX*WORD_W-1:0] list);
+    sorted = 1'b1;
+    for (int entry = 1; entry < K_MAX; entry++) begin
+      if (list[entry*WORD_W+:WORD_W] > list[(entry-1)*WORD_W+:WORD_W]) begin
+        sorted = 1'b0;
+      end
+    end
+  endfunction
+
+  // offers of forced variables
+  logic [LANES-1:0] forced_offer;
+
+  always_comb begin
+    forced_offer = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int snapshot = 0; snapshot < SNAPSHOTS; snapshot++) begin
+        if (os_offer[lane] && forced_mask[snapshot] &&
+            forced_var[snapshot*VAR_W+:VAR_W] == os_offer_var[lane*VAR_W+:VAR_W]) begin
+          forced_offer[lane] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // entries past the count
+  logic tail_clear;
+
+  always_comb begin
+    tail_clear = 1'b1;
+    for (int entry = 0; entry < K_MAX; entry++) begin
+      if (entry >= list_count && list_var[entry*VAR_W+:VAR_W] != '0) begin
+        tail_clear = 1'b0;
+      end
+    end
+  end
+
+  // lfsr
+  lfsr_not_zero :
+  assert property (disable iff (!rst_n) lfsr != '0);
+
+  lfsr_seed_loaded :
+  assert property (disable iff (!rst_n) seed_load |=> lfsr == (($past(
+      seed
+  ) == '0) ? 16'd1 : $past(
+      seed
+  )));
+
+  lfsr_steps_per_row :
+  assert property (disable iff (!rst_n) !seed_load && os_valid |=> lfsr == lfsr_step($past(lfsr)));
+
+  lfsr_holds_between_rows :
+  assert property (disable iff (!rst_n) !seed_load && !os_valid |=> $stable(lfsr));
+
+  // filter
+  forced_never_offered :
+  assert property (disable iff (!rst_n) os_valid |=> (a_offer & $past(forced_offer)) == '0);
+
+  // ordering
+  row_list_sorted :
+  assert property (disable iff (!rst_n) b_valid |=> sorted(row_list));
+
+  running_list_sorted :
+  assert property (disable iff (!rst_n) c_valid |=> sorted(best_list));
+
+  // list handover
+  list_after_last_row :
+  assert property (disable iff (!rst_n) os_valid && os_last_row |-> ##LATENCY list_valid);
+
+  list_only_after_last_row :
+  assert property (disable iff (!rst_n) list_valid |-> $past(os_valid && os_last_row, LATENCY));
+
+  list_count_in_range :
+  assert property (disable iff (!rst_n) list_valid |-> list_count <= $past(
+      job_k, LATENCY
+  ) && list_count <= K_MAX);
+
+  list_tail_clear :
+  assert property (disable iff (!rst_n) list_valid |-> tail_clear);
+
+  list_held :
+  assert property (disable iff (!rst_n) !list_valid |-> $stable(list_count) && $stable(list_var));
+
+endmodule
+
+bind chv_osc chv_osc_sva #(
+    .LANES    (LANES),
+    .SNAPSHOTS(SNAPSHOTS),
+    .VAR_W    (VAR_W),
+    .WORD_W   (WORD_W),
+    .K_MAX    (K_MAX)
+) u_osc_sva (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .seed_load   (seed_load),
+    .seed        (seed),
+    .job_k       (job_k),
+    .forced_mask (forced_mask),
+    .forced_var  (forced_var),
+    .os_valid    (os_valid),
+    .os_last_row (os_last_row),
+    .os_offer    (os_offer),
+    .os_offer_var(os_offer_var),
+    .list_valid  (list_valid),
+    .list_count  (list_count),
+    .list_var    (list_var),
+    .lfsr        (lfsr_reg),
+    .a_offer     (a_offer_reg),
+    .b_valid     (b_valid_reg),
+    .c_valid     (c_valid_reg),
+    .row_list    (c_row_reg),
+    .best_list   (best_reg)
+);

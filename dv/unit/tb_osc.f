@@ -1,0 +1,2 @@
+dv/sva/chv_osc_sva.sv
+dv/unit/tb_osc.sv
