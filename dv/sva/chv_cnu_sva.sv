@@ -1,0 +1,204 @@
+`include "chv_defs.vh"
+
+module chv_cnu_sva #(
+    parameter N_MAX     = `CHV_N_MAX,
+    parameter M_MAX     = `CHV_M_MAX,
+    parameter E_MAX     = `CHV_E_MAX,
+    parameter LANES     = `CHV_LANES,
+    parameter SNAPSHOTS = `CHV_SNAPSHOTS,
+    parameter W_MAX     = `CHV_W_MAX
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic pipe_adv_front,
+    input logic pipe_adv_back,
+
+    input logic [                LANES-1:0] de_lane_valid,
+    input logic [LANES*$clog2(LANES/4)-1:0] de_lane_desc,
+    input logic [              LANES/4-1:0] de_desc_valid,
+
+    input logic                        rd_valid,
+    input logic [   $clog2(W_MAX)-1:0] rd_row,
+    input logic                        rd_zero_r,
+    input logic [LANES*`CHV_MSG_W-1:0] rd_r_old,
+
+    input logic                        sc_valid,
+    input logic [LANES*`CHV_MSG_W-1:0] sc_msg,
+
+    input logic                        wb_valid,
+    input logic [   $clog2(W_MAX)-1:0] wb_row,
+    input logic                        wb_parity,
+    input logic [LANES*`CHV_MSG_W-1:0] wb_r_new,
+
+    input logic                                                 state_wr_en,
+    input logic [LANES+(LANES/4)*(2*`CHV_MAG_W+`CHV_POS_W)-1:0] state_wr_data
+);
+
+  `include "chv_params.vh"
+
+  localparam MSG_W = `CHV_MSG_W;
+  localparam MAG_W = `CHV_MAG_W;
+  localparam POS_W = `CHV_POS_W;
+  localparam [MSG_W-1:0] MSG_MIN = -(`CHV_MSG_MAX + 1);
+
+  // descriptor field layout of chv_cnu
+  localparam CS_POS_LSB = 0;
+  localparam CS_MIN2_LSB = POS_W;
+  localparam CS_MIN1_LSB = POS_W + MAG_W;
+
+  // own copy of the lane maps, staged as the pipeline advances
+  logic [       LANES-1:0] rd_lane_valid;
+  logic [LANES*DESC_W-1:0] rd_lane_desc;
+  logic [         CPW-1:0] rd_desc_valid;
+  logic [       LANES-1:0] sc_lane_valid;
+  logic [LANES*DESC_W-1:0] sc_lane_desc;
+  logic [         CPW-1:0] sc_desc_valid;
+  logic [       ROW_W-1:0] sc_row;
+  logic [       LANES-1:0] wb_lane_valid;
+  logic [LANES*DESC_W-1:0] wb_lane_desc;
+  logic [         CPW-1:0] wb_desc_valid;
+
+  always_ff @(posedge clk) begin
+    if (pipe_adv_front) begin
+      rd_lane_valid <= de_lane_valid;
+      rd_lane_desc  <= de_lane_desc;
+      rd_desc_valid <= de_desc_valid;
+    end
+    if (pipe_adv_back) begin
+      sc_lane_valid <= rd_lane_valid;
+      sc_lane_desc  <= rd_lane_desc;
+      sc_desc_valid <= rd_desc_valid;
+      sc_row        <= rd_row;
+      wb_lane_valid <= sc_lane_valid;
+      wb_lane_desc  <= sc_lane_desc;
+      wb_desc_valid <= sc_desc_valid;
+    end
+  end
+
+  // written descriptors
+  logic min_order_ok;
+  logic pos_in_weight_ok;
+
+  always_comb begin
+    min_order_ok     = 1'b1;
+    pos_in_weight_ok = 1'b1;
+    for (int d = 0; d < CPW; d++) begin
+      int weight;
+      logic [CS_DESC_W-1:0] field;
+
+      weight = 0;
+      for (int i = 0; i < LANES; i++) begin
+        if (wb_lane_valid[i] && (wb_lane_desc[i*DESC_W+:DESC_W] == d[DESC_W-1:0])) begin
+          weight++;
+        end
+      end
+      field = state_wr_data[LANES+d*CS_DESC_W+:CS_DESC_W];
+      if (field[CS_MIN1_LSB+:MAG_W] > field[CS_MIN2_LSB+:MAG_W]) begin
+        min_order_ok = 1'b0;
+      end
+      if (wb_desc_valid[d] && (int'(field[CS_POS_LSB+:POS_W]) >= weight)) begin
+        pos_in_weight_ok = 1'b0;
+      end
+    end
+  end
+
+  // last r_new written per row
+  logic [LANES*MSG_W-1:0] shadow_r     [W_MAX];
+  logic [      W_MAX-1:0] shadow_known;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shadow_known <= '0;
+    end else if (state_wr_en) begin
+      shadow_known[wb_row] <= 1'b1;
+      shadow_r[wb_row]     <= wb_r_new;
+    end
+  end
+
+  // an RD row can pass its own previous instance in SC only when it has no active lane or is a
+  // parity-only row, and then its r_old is unused, so that case is left out
+  logic                   sc_same_row;
+  logic [LANES*MSG_W-1:0] expected_r_old;
+  logic                   r_old_match;
+  logic                   r_old_zero;
+  logic                   sc_msg_in_range;
+
+  assign sc_same_row = sc_valid && (sc_row == rd_row);
+  assign expected_r_old = (state_wr_en && (wb_row == rd_row)) ? wb_r_new : shadow_r[rd_row];
+
+  always_comb begin
+    r_old_match     = 1'b1;
+    r_old_zero      = 1'b1;
+    sc_msg_in_range = 1'b1;
+    for (int i = 0; i < LANES; i++) begin
+      if (rd_lane_valid[i] && (rd_r_old[i*MSG_W+:MSG_W] !== expected_r_old[i*MSG_W+:MSG_W])) begin
+        r_old_match = 1'b0;
+      end
+      if (rd_lane_valid[i] && (rd_r_old[i*MSG_W+:MSG_W] !== '0)) begin
+        r_old_zero = 1'b0;
+      end
+      if (sc_lane_valid[i] && (sc_msg[i*MSG_W+:MSG_W] == MSG_MIN)) begin
+        sc_msg_in_range = 1'b0;
+      end
+    end
+  end
+
+  no_write_on_parity :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_valid && wb_parity |-> !state_wr_en);
+
+  write_needs_wb_advance :
+  assert property (@(posedge clk) disable iff (!rst_n) state_wr_en |-> wb_valid && pipe_adv_back);
+
+  written_min1n_below_min2n :
+  assert property (@(posedge clk) disable iff (!rst_n) state_wr_en |-> min_order_ok);
+
+  written_pos_below_weight :
+  assert property (@(posedge clk) disable iff (!rst_n) state_wr_en |-> pos_in_weight_ok);
+
+  sc_msg_is_sat6 :
+  assert property (@(posedge clk) disable iff (!rst_n) sc_valid |-> sc_msg_in_range);
+
+  r_old_zero_in_first_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_valid && pipe_adv_front && rd_zero_r |-> r_old_zero);
+
+  r_old_is_last_r_new :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_valid && pipe_adv_front && !rd_zero_r && !sc_same_row && shadow_known[rd_row]
+      |-> r_old_match);
+
+  same_row_forward_cover :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rd_valid && pipe_adv_front && !rd_zero_r && state_wr_en && (wb_row == rd_row));
+
+endmodule
+
+bind chv_cnu chv_cnu_sva #(
+    .N_MAX    (N_MAX),
+    .M_MAX    (M_MAX),
+    .E_MAX    (E_MAX),
+    .LANES    (LANES),
+    .SNAPSHOTS(SNAPSHOTS),
+    .W_MAX    (W_MAX)
+) u_cnu_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .pipe_adv_front(pipe_adv_front),
+    .pipe_adv_back (pipe_adv_back),
+    .de_lane_valid (de_lane_valid),
+    .de_lane_desc  (de_lane_desc),
+    .de_desc_valid (de_desc_valid),
+    .rd_valid      (rd_valid),
+    .rd_row        (rd_row),
+    .rd_zero_r     (rd_zero_r),
+    .rd_r_old      (rd_r_old),
+    .sc_valid      (sc_valid),
+    .sc_msg        (sc_msg),
+    .wb_valid      (wb_valid),
+    .wb_row        (wb_row),
+    .wb_parity     (wb_parity),
+    .wb_r_new      (wb_r_new),
+    .state_wr_en   (state_wr_en),
+    .state_wr_data (state_wr_data)
+);
