@@ -1,0 +1,2 @@
+dv/sva/chv_cnu_sva.sv
+dv/unit/tb_cnu.sv

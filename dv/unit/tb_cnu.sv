@@ -1,0 +1,603 @@
+`include "chv_defs.vh"
+
+module tb_cnu;
+
+  localparam int N_MAX = `CHV_N_MAX;
+  localparam int M_MAX = `CHV_M_MAX;
+  localparam int E_MAX = `CHV_E_MAX;
+  localparam int LANES = `CHV_LANES;
+  localparam int SNAPSHOTS = `CHV_SNAPSHOTS;
+  localparam int W_MAX = `CHV_W_MAX;
+  localparam int CPW = LANES / 4;
+  localparam int DESC_W = $clog2(CPW);
+  localparam int ROW_W = $clog2(W_MAX);
+  localparam int POS_W = `CHV_POS_W;
+  localparam int MSG_W = `CHV_MSG_W;
+  localparam int MSG_MAX = `CHV_MSG_MAX;
+  localparam int POST_MAX = `CHV_POST_MAX;
+  localparam int MAX_WEIGHT = `CHV_MAX_WEIGHT;
+  localparam int JOBS = 70;
+  localparam int WATCHDOG = 400000;
+
+  typedef struct {
+    int descs;
+    int slots;
+    int weight[CPW];
+    int start[CPW];
+    int var_index[LANES];
+    bit synd[CPW];
+  } row_t;
+
+  typedef struct {
+    int min1n[CPW];
+    int min2n[CPW];
+    int pos[CPW];
+    bit sign[LANES];
+  } state_t;
+
+  // a row in a pipeline stage, with its expected messages
+  typedef struct {
+    bit valid;
+    bit drain;
+    int row;
+    bit parity;
+    bit zero_r;
+    bit first;
+    bit last;
+    int sweep;
+    int r_old[LANES];
+    int msg[LANES];
+    int r_new[LANES];
+  } flight_t;
+
+  logic                    clk = 1'b0;
+  logic                    rst_n = 1'b0;
+  logic [             1:0] job_norm = '0;
+  logic                    pipe_adv_front = 1'b0;
+  logic                    pipe_adv_back = 1'b0;
+  logic                    de_valid = 1'b0;
+  logic [       ROW_W-1:0] de_row = '0;
+  logic [       LANES-1:0] de_lane_valid = '0;
+  logic [LANES*DESC_W-1:0] de_lane_desc = '0;
+  logic [ LANES*POS_W-1:0] de_lane_pos = '0;
+  logic [         CPW-1:0] de_desc_valid = '0;
+  logic                    rd_valid = 1'b0;
+  logic [       ROW_W-1:0] rd_row = '0;
+  logic                    rd_zero_r = 1'b0;
+  logic [         CPW-1:0] rd_desc_synd = '0;
+  wire  [ LANES*MSG_W-1:0] rd_r_old;
+  logic                    sc_valid = 1'b0;
+  logic [ LANES*MSG_W-1:0] sc_msg = '0;
+  logic                    wb_valid = 1'b0;
+  logic [       ROW_W-1:0] wb_row = '0;
+  logic                    wb_parity = 1'b0;
+  wire  [ LANES*MSG_W-1:0] wb_r_new;
+
+  always #5 clk = ~clk;
+
+  chv_cnu #(
+      .N_MAX    (N_MAX),
+      .M_MAX    (M_MAX),
+      .E_MAX    (E_MAX),
+      .LANES    (LANES),
+      .SNAPSHOTS(SNAPSHOTS),
+      .W_MAX    (W_MAX)
+  ) dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .job_norm      (job_norm),
+      .pipe_adv_front(pipe_adv_front),
+      .pipe_adv_back (pipe_adv_back),
+      .de_valid      (de_valid),
+      .de_row        (de_row),
+      .de_lane_valid (de_lane_valid),
+      .de_lane_desc  (de_lane_desc),
+      .de_lane_pos   (de_lane_pos),
+      .de_desc_valid (de_desc_valid),
+      .rd_valid      (rd_valid),
+      .rd_row        (rd_row),
+      .rd_zero_r     (rd_zero_r),
+      .rd_desc_synd  (rd_desc_synd),
+      .rd_r_old      (rd_r_old),
+      .sc_valid      (sc_valid),
+      .sc_msg        (sc_msg),
+      .wb_valid      (wb_valid),
+      .wb_row        (wb_row),
+      .wb_parity     (wb_parity),
+      .wb_r_new      (wb_r_new)
+  );
+
+  // reference state
+  row_t    rows                       [];
+  state_t  check_state                [];
+  int      post                       [];
+  bit      pending                    [];
+  int      rows_used;
+  int      vars_used;
+  int      norm_code;
+  flight_t issue                      [$ ];
+  flight_t de;
+  flight_t rd;
+  flight_t sc;
+  flight_t wb;
+  flight_t pa;
+  int      decide_at                  [int];
+  int      drop_sweep = -1;
+  int      sweep_count = 0;
+  int      gap_percent;
+  int      stall_percent;
+  int      hold_percent;
+
+  // statistics
+  int      cycle = 0;
+  int      errors = 0;
+  int      rows_checked = 0;
+  int      zero_rows = 0;
+  int      parity_rows = 0;
+  int      lanes_checked = 0;
+  int      forwards_while_stalled = 0;
+  int      rereads_same_cycle = 0;
+  int      de_reads_on_write = 0;
+  int      weight_one_checks = 0;
+  int      stalls = 0;
+  int      holds = 0;
+  int      drops = 0;
+  int      small_tables = 0;
+  int      norms_seen = 0;
+
+  function automatic int sat6(int x);
+    return (x > MSG_MAX) ? MSG_MAX : (x < -MSG_MAX) ? -MSG_MAX : x;
+  endfunction
+
+  function automatic int sat8(int x);
+    return (x > POST_MAX) ? POST_MAX : (x < -POST_MAX) ? -POST_MAX : x;
+  endfunction
+
+  function automatic int normalize(int code, int magnitude);
+    case (code)
+      0: return magnitude;
+      1: return magnitude - (magnitude >> 3);
+      2: return magnitude - (magnitude >> 2);
+      default: return (magnitude >> 1) + (magnitude >> 3);
+    endcase
+  endfunction
+
+  function automatic int lane_message(logic [LANES*MSG_W-1:0] bus, int lane);
+    return int'($signed(bus[lane*MSG_W+:MSG_W]));
+  endfunction
+
+  function automatic flight_t bubble();
+    flight_t empty;
+    empty.valid  = 0;
+    empty.drain  = 0;
+    empty.row    = 0;
+    empty.parity = 0;
+    empty.zero_r = 0;
+    empty.first  = 0;
+    empty.last   = 0;
+    empty.sweep  = -1;
+    return empty;
+  endfunction
+
+  // random table
+  task automatic build_table(int row_count, int var_count, int idle_percent, int full_percent);
+    int banks [LANES];
+    int used;
+    int limit;
+    int style;
+
+    rows = new[row_count];
+    check_state = new[row_count];
+    foreach (check_state[row]) begin
+      for (int d = 0; d < CPW; d++) begin
+        check_state[row].min1n[d] = $urandom_range(MSG_MAX);
+        check_state[row].min2n[d] = $urandom_range(MSG_MAX);
+        check_state[row].pos[d]   = $urandom_range(MAX_WEIGHT - 1);
+      end
+      for (int lane = 0; lane < LANES; lane++) check_state[row].sign[lane] = $urandom_range(1);
+    end
+    rows_used = row_count;
+    vars_used = var_count;
+    for (int row = 0; row < row_count; row++) begin
+      style = $urandom_range(3);
+      rows[row].descs = ($urandom_range(99) < idle_percent) ?
+          0 : ($urandom_range(99) < full_percent) ? CPW : $urandom_range(CPW, 1);
+      used = 0;
+      for (int d = 0; d < CPW; d++) begin
+        rows[row].weight[d] = 0;
+        rows[row].start[d]  = used;
+        rows[row].synd[d]   = $urandom_range(1);
+        if (d < rows[row].descs) begin
+          limit = LANES - used - (rows[row].descs - d - 1);
+          if (limit > MAX_WEIGHT) limit = MAX_WEIGHT;
+          case (style)
+            0: rows[row].weight[d] = $urandom_range(limit, 1);
+            1: rows[row].weight[d] = $urandom_range((limit < 3) ? limit : 3, 1);
+            2: rows[row].weight[d] = limit;
+            default: rows[row].weight[d] = $urandom_range(limit, (limit > 4) ? limit - 4 : 1);
+          endcase
+          used += rows[row].weight[d];
+        end
+      end
+      rows[row].slots = used;
+
+      foreach (banks[lane]) banks[lane] = lane;
+      banks.shuffle();
+      for (int lane = 0; lane < LANES; lane++) begin
+        rows[row].var_index[lane] = banks[lane] + LANES * $urandom_range(var_count / LANES - 1);
+      end
+    end
+  endtask
+
+  task automatic queue_sweep(bit zero_r, bit follows, bit parity);
+    flight_t entry;
+
+    entry = bubble();
+    for (int row = 0; row < rows_used; row++) begin
+      entry.valid  = 1;
+      entry.row    = row;
+      entry.parity = parity;
+      entry.zero_r = zero_r;
+      entry.first  = follows && row == 0;
+      entry.last   = row == rows_used - 1;
+      entry.sweep  = sweep_count;
+      issue.push_back(entry);
+      while ($urandom_range(99) < gap_percent) issue.push_back(bubble());
+    end
+    sweep_count++;
+  endtask
+
+  task automatic queue_drain();
+    flight_t entry;
+    entry = bubble();
+    entry.drain = 1;
+    issue.push_back(entry);
+  endtask
+
+  // check update of one row in table order, steps 1 to 6
+  task automatic compute_row(ref flight_t entry);
+    row_t row;
+    int   lane;
+    int   q         [LANES];
+    int   magnitude;
+    int   min1;
+    int   min2;
+    int   position;
+    bit   sign_all;
+    int   min1n;
+    int   min2n;
+
+    row = rows[entry.row];
+    for (int slot = 0; slot < LANES; slot++) begin
+      entry.r_old[slot] = 0;
+      entry.msg[slot]   = $urandom_range(62) - MSG_MAX;
+      entry.r_new[slot] = 0;
+    end
+
+    for (int d = 0; d < row.descs; d++) begin
+      for (int j = 0; j < row.weight[d]; j++) begin
+        lane = row.start[d] + j;
+        if (!entry.zero_r) begin
+          entry.r_old[lane] = (j == check_state[entry.row].pos[d]) ?
+              check_state[entry.row].min2n[d] : check_state[entry.row].min1n[d];
+          if (check_state[entry.row].sign[lane]) entry.r_old[lane] = -entry.r_old[lane];
+        end
+      end
+      if (entry.parity) continue;
+
+      min1 = MSG_MAX + 1;
+      min2 = MSG_MAX;
+      position = 0;
+      sign_all = row.synd[d];
+      for (int j = 0; j < row.weight[d]; j++) begin
+        lane = row.start[d] + j;
+        q[lane] = post[row.var_index[lane]] - entry.r_old[lane];
+        entry.msg[lane] = sat6(q[lane]);
+        magnitude = (entry.msg[lane] < 0) ? -entry.msg[lane] : entry.msg[lane];
+        sign_all ^= entry.msg[lane] < 0;
+        if (magnitude < min1) begin
+          min1 = magnitude;
+          position = j;
+        end
+      end
+      for (int j = 0; j < row.weight[d]; j++) begin
+        lane = row.start[d] + j;
+        magnitude = (entry.msg[lane] < 0) ? -entry.msg[lane] : entry.msg[lane];
+        if (j != position && magnitude < min2) min2 = magnitude;
+      end
+      if (row.weight[d] == 1) weight_one_checks++;
+
+      min1n = normalize(norm_code, min1);
+      min2n = normalize(norm_code, min2);
+      check_state[entry.row].min1n[d] = min1n;
+      check_state[entry.row].min2n[d] = min2n;
+      check_state[entry.row].pos[d] = position;
+      for (int j = 0; j < row.weight[d]; j++) begin
+        lane = row.start[d] + j;
+        check_state[entry.row].sign[lane] = sign_all ^ (entry.msg[lane] < 0);
+        entry.r_new[lane] = (j == position) ? min2n : min1n;
+        if (check_state[entry.row].sign[lane]) entry.r_new[lane] = -entry.r_new[lane];
+        post[row.var_index[lane]] = sat8(q[lane] + entry.r_new[lane]);
+      end
+    end
+  endtask
+
+  function automatic bit shares_one(int var_index);
+    for (int other = 0; other < rows[wb.row].slots; other++) begin
+      if (rows[wb.row].var_index[other] == var_index) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic bit any_pending_unwritten(bit writing);
+    for (int lane = 0; lane < rows[rd.row].slots; lane++) begin
+      if (pending[rows[rd.row].var_index[lane]] && !(writing && shares_one(
+              rows[rd.row].var_index[lane]
+          )))
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  task automatic drive();
+    de_valid      = de.valid;
+    de_row        = de.valid ? de.row : $urandom();
+    de_lane_valid = '0;
+    de_desc_valid = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      de_lane_desc[lane*DESC_W+:DESC_W] = $urandom();
+      de_lane_pos[lane*POS_W+:POS_W]    = $urandom();
+    end
+    if (de.valid) begin
+      for (int d = 0; d < rows[de.row].descs; d++) begin
+        de_desc_valid[d] = 1'b1;
+        for (int j = 0; j < rows[de.row].weight[d]; j++) begin
+          de_lane_valid[rows[de.row].start[d]+j] = 1'b1;
+          de_lane_desc[(rows[de.row].start[d]+j)*DESC_W+:DESC_W] = d;
+          de_lane_pos[(rows[de.row].start[d]+j)*POS_W+:POS_W] = j;
+        end
+      end
+    end else begin
+      de_lane_valid = {LANES{$urandom()}};
+      de_desc_valid = $urandom();
+    end
+
+    rd_valid     = rd.valid;
+    rd_row       = rd.valid ? rd.row : $urandom();
+    rd_zero_r    = rd.valid ? rd.zero_r : $urandom_range(1);
+    rd_desc_synd = $urandom();
+    if (rd.valid) begin
+      for (int d = 0; d < rows[rd.row].descs; d++) rd_desc_synd[d] = rows[rd.row].synd[d];
+    end
+
+    sc_valid = sc.valid;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (sc.valid && !sc.parity && lane < rows[sc.row].slots)
+        sc_msg[lane*MSG_W+:MSG_W] = sc.msg[lane];
+      else sc_msg[lane*MSG_W+:MSG_W] = $urandom_range(62) - MSG_MAX;
+    end
+
+    wb_valid  = wb.valid;
+    wb_row    = wb.valid ? wb.row : $urandom();
+    wb_parity = wb.valid ? wb.parity : $urandom_range(1);
+  endtask
+
+  task automatic check_rd();
+    for (int lane = 0; lane < rows[rd.row].slots; lane++) begin
+      lanes_checked++;
+      if (rd_r_old[lane*MSG_W+:MSG_W] !== MSG_W'(rd.r_old[lane])) begin
+        $display("ERROR cycle %0d: rd_r_old row %0d sweep %0d lane %0d is %0d, expected %0d%s",
+                 cycle, rd.row, rd.sweep, lane, lane_message(rd_r_old, lane), rd.r_old[lane],
+                 rd.parity ? " (parity row)" : "");
+        errors++;
+      end
+    end
+  endtask
+
+  task automatic check_wb();
+    for (int lane = 0; lane < rows[wb.row].slots; lane++) begin
+      lanes_checked++;
+      if (wb_r_new[lane*MSG_W+:MSG_W] !== MSG_W'(wb.r_new[lane])) begin
+        $display("ERROR cycle %0d: wb_r_new row %0d sweep %0d lane %0d is %0d, expected %0d%s",
+                 cycle, wb.row, wb.sweep, lane, lane_message(wb_r_new, lane), wb.r_new[lane],
+                 pipe_adv_back ? "" : " (held)");
+        errors++;
+      end
+    end
+  endtask
+
+  function automatic bit pipeline_busy();
+    return rd.valid || sc.valid || wb.valid || pa.valid;
+  endfunction
+
+  function automatic flight_t next_issue();
+    if (issue.size() != 0 && issue[0].drain) begin
+      if (pipeline_busy()) return bubble();
+      void'(issue.pop_front());
+    end
+    if (issue.size() == 0) return bubble();
+    return issue.pop_front();
+  endfunction
+
+  task automatic step();
+    bit hold;
+    bit stall;
+    bit writing;
+    bit dropping;
+
+    @(negedge clk);
+    cycle++;
+    if (cycle > WATCHDOG) begin
+      $display("ERROR cycle %0d: watchdog, the test did not finish", cycle);
+      $fatal(1, "watchdog");
+    end
+
+    // stage control of the run controller
+    dropping = drop_sweep >= 0 && decide_at.exists(drop_sweep) && decide_at[drop_sweep] == cycle;
+    hold = wb.valid && wb.first &&
+        !(decide_at.exists(wb.sweep - 1) && decide_at[wb.sweep-1] <= cycle);
+    if (wb.valid && !hold && $urandom_range(99) < hold_percent) hold = 1;
+    if (dropping) hold = 1;
+    writing = wb.valid && !hold && !wb.parity;
+    stall   = 0;
+    if (rd.valid && !rd.parity) begin
+      stall = any_pending_unwritten(writing) || $urandom_range(99) < stall_percent;
+
+      // keep a reread of the row being written in RD for a cycle, so the write is forwarded
+      if (writing && wb.row == rd.row && $urandom_range(1)) stall = 1;
+    end
+    if (hold) holds++;
+    if (stall && !hold) stalls++;
+
+    drive();
+    pipe_adv_back  = !hold;
+    pipe_adv_front = !hold && !stall;
+    #1;
+
+    // reference update in row order, when the row leaves RD
+    if (rd.valid && pipe_adv_front) begin
+      if (writing && wb.row == rd.row) rereads_same_cycle++;
+      compute_row(rd);
+      rows_checked++;
+      if (rd.zero_r) zero_rows++;
+      if (rd.parity) parity_rows++;
+      check_rd();
+    end
+    if (rd.valid && !pipe_adv_front && writing && wb.row == rd.row) forwards_while_stalled++;
+    if (de.valid && writing && de.row == wb.row) de_reads_on_write++;
+    if (wb.valid && !wb.parity) check_wb();
+
+    // clock edge
+    if (writing) begin
+      for (int lane = 0; lane < rows[wb.row].slots; lane++)
+      pending[rows[wb.row].var_index[lane]] = 0;
+    end
+    if (pa.valid && pa.last) decide_at[pa.sweep] = cycle + 1;
+    pa = pipe_adv_back ? wb : bubble();
+    if (pipe_adv_back) begin
+      wb = sc;
+      sc = pipe_adv_front ? rd : bubble();
+    end
+    if (pipe_adv_front) begin
+      if (rd.valid && !rd.parity) begin
+        for (int lane = 0; lane < rows[rd.row].slots; lane++)
+        pending[rows[rd.row].var_index[lane]] = 1;
+      end
+      rd = de;
+      de = next_issue();
+    end
+    if (dropping) begin
+      de = bubble();
+      rd = bubble();
+      sc = bubble();
+      wb = bubble();
+      issue.delete();
+      drop_sweep = -1;
+      drops++;
+    end
+  endtask
+
+  task automatic run_until_idle();
+    while (issue.size() != 0 || de.valid || pipeline_busy()) step();
+    step();
+  endtask
+
+  task automatic run_job(int job);
+    int row_count;
+    int var_count;
+    int sweeps;
+    int ending;
+
+    // the normalization only changes between jobs with the pipeline empty
+    norm_code = job % 4;
+    if (job >= 8) norm_code = $urandom_range(3);
+    job_norm = norm_code;
+    norms_seen |= 1 << norm_code;
+    repeat (2) step();
+
+    case ($urandom_range(
+        9
+    ))
+      0, 1:    row_count = 1;
+      2:       row_count = 2;
+      3:       row_count = 3;
+      4, 5, 6: row_count = $urandom_range(12, 4);
+      7, 8:    row_count = $urandom_range(40, 13);
+      default: row_count = $urandom_range(W_MAX, W_MAX - 8);
+    endcase
+    if (row_count <= 2) small_tables++;
+    var_count = LANES * $urandom_range(4, 1);
+    if ($urandom_range(4) == 0) var_count = N_MAX;
+    build_table(row_count, var_count, $urandom_range(3) == 0 ? 25 : 5, $urandom_range(3
+                ) == 0 ? 60 : 10);
+
+    post = new[N_MAX];
+    pending = new[N_MAX];
+    foreach (post[v]) post[v] = $urandom_range(62) - 31;
+
+    gap_percent   = ($urandom_range(2) == 0) ? 0 : $urandom_range(30);
+    stall_percent = $urandom_range(2) * 10;
+    hold_percent  = ($urandom_range(3) == 0) ? 5 : 0;
+    sweeps        = (row_count > 64) ? $urandom_range(2, 1) : $urandom_range(6, 1);
+
+    for (int sweep = 0; sweep < sweeps; sweep++) queue_sweep(sweep == 0, sweep != 0, 0);
+
+    // parity pass with sweeps after it, or a next sweep dropped at the decision
+    ending = $urandom_range(3);
+    if (ending == 1) begin
+      queue_drain();
+      queue_sweep(0, 0, 1);
+      if ($urandom_range(1)) begin
+        queue_drain();
+        queue_sweep(0, 0, 0);
+        queue_sweep(0, 1, 0);
+      end
+    end else if (ending == 2) begin
+      drop_sweep = sweep_count - 1;
+      queue_sweep(0, 1, 0);
+    end
+    run_until_idle();
+    drop_sweep = -1;
+    decide_at.delete();
+  endtask
+
+  initial begin
+    int seed_value;
+
+    if (!$value$plusargs("SEED=%d", seed_value)) seed_value = 1;
+    process::self().srandom(seed_value);
+    de   = bubble();
+    rd   = bubble();
+    sc   = bubble();
+    wb   = bubble();
+    pa   = bubble();
+    rows = new[1];
+    build_table(1, LANES, 0, 0);
+
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    step();
+
+    for (int job = 0; job < JOBS; job++) run_job(job);
+    repeat (4) step();
+
+    if (zero_rows == 0 || parity_rows == 0 || forwards_while_stalled == 0 || rereads_same_cycle == 0 ||
+        de_reads_on_write == 0 || weight_one_checks == 0 || stalls == 0 || holds == 0 ||
+        drops == 0 || small_tables == 0 || norms_seen != 15) begin
+      $display(
+          "ERROR stimulus missed a case: zero %0d, parity %0d, rereads %0d/%0d, de reads %0d, weight one %0d, stalls %0d, holds %0d, drops %0d, small %0d, norms %b",
+          zero_rows, parity_rows, forwards_while_stalled, rereads_same_cycle, de_reads_on_write,
+          weight_one_checks, stalls, holds, drops, small_tables, norms_seen[3:0]);
+      errors++;
+    end
+
+    $display(
+        "rows %0d (first sweep %0d, parity %0d), lanes compared %0d, rereads while stalled %0d, same cycle %0d, reads on a write %0d, stalls %0d, holds %0d, drops %0d",
+        rows_checked, zero_rows, parity_rows, lanes_checked, forwards_while_stalled,
+        rereads_same_cycle, de_reads_on_write, stalls, holds, drops);
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

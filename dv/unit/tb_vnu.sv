@@ -1,0 +1,866 @@
+`include "chv_defs.vh"
+
+module tb_vnu;
+
+  localparam int N_MAX = `CHV_N_MAX;
+  localparam int M_MAX = `CHV_M_MAX;
+  localparam int E_MAX = `CHV_E_MAX;
+  localparam int LANES = `CHV_LANES;
+  localparam int SNAPSHOTS = `CHV_SNAPSHOTS;
+  localparam int W_MAX = `CHV_W_MAX;
+  localparam int CPW = LANES / 4;
+  localparam int DESC_W = $clog2(CPW);
+  localparam int VAR_W = $clog2(N_MAX);
+  localparam int BROWS = N_MAX / LANES;
+  localparam int BROW_W = $clog2(BROWS);
+  localparam int CORR_WORDS = N_MAX / 64;
+  localparam int CORR_WORD_W = $clog2(CORR_WORDS);
+  localparam int PRIOR_W = `CHV_PRIOR_W;
+  localparam int MSG_W = `CHV_MSG_W;
+  localparam int COUNT_W = `CHV_COUNT_W;
+  localparam int MSG_MAX = `CHV_MSG_MAX;
+  localparam int POST_MAX = `CHV_POST_MAX;
+  localparam int MAX_WEIGHT = `CHV_MAX_WEIGHT;
+  localparam int HIST = `CHV_HIST;
+  localparam int JOBS = 60;
+  localparam int WATCHDOG = 400000;
+  localparam int STUCK_LIMIT = 50;
+
+  typedef struct {
+    int descs;
+    int slots;
+    int weight[CPW];
+    int start[CPW];
+    int desc_of[LANES];
+    int var_index[LANES];
+    bit first[LANES];
+    bit last[LANES];
+    bit synd[CPW];
+  } row_t;
+
+  typedef struct {
+    int min1n[CPW];
+    int min2n[CPW];
+    int pos[CPW];
+    bit sign[LANES];
+  } state_t;
+
+  // a row in a pipeline stage, with everything expected of it
+  typedef struct {
+    bit valid;
+    bit drain;
+    int row;
+    bit parity;
+    bit zero_r;
+    bit first;
+    bit last;
+    int sweep;
+    int r_old[LANES];
+    int msg[LANES];
+    int r_new[LANES];
+    int post_new[LANES];
+    bit hd_new[LANES];
+    bit prev_hd[LANES];
+    bit late[LANES];
+    bit unsat[CPW];
+    bit offer[LANES];
+    int count[LANES];
+  } flight_t;
+
+  logic                     clk = 1'b0;
+  logic                     rst_n = 1'b0;
+  logic [              3:0] job_window = '0;
+  logic                     pipe_adv_front = 1'b0;
+  logic                     pipe_adv_back = 1'b0;
+  wire                      rd_stall;
+  logic                     de_valid = 1'b0;
+  logic [  LANES*VAR_W-1:0] de_lane_var = '0;
+  logic [        LANES-1:0] de_lane_valid = '0;
+  logic [        LANES-1:0] de_lane_first = '0;
+  logic [        LANES-1:0] de_lane_last = '0;
+  logic [ LANES*DESC_W-1:0] de_lane_desc = '0;
+  logic                     rd_valid = 1'b0;
+  logic                     rd_parity = 1'b0;
+  logic [  LANES*MSG_W-1:0] rd_r_old = '0;
+  logic                     sc_valid = 1'b0;
+  wire  [  LANES*MSG_W-1:0] sc_msg;
+  logic                     wb_valid = 1'b0;
+  logic                     wb_parity = 1'b0;
+  logic [  LANES*MSG_W-1:0] wb_r_new = '0;
+  logic                     pa_valid = 1'b0;
+  wire  [        LANES-1:0] pa_hd_new;
+  wire  [        LANES-1:0] pa_prev_hd;
+  wire  [        LANES-1:0] pa_late;
+  logic                     os_valid = 1'b0;
+  logic [          CPW-1:0] os_check_unsat = '0;
+  wire  [        LANES-1:0] os_offer;
+  wire  [  LANES*VAR_W-1:0] os_offer_var;
+  wire  [LANES*COUNT_W-1:0] os_offer_count;
+  logic [LANES*PRIOR_W-1:0] prior_rd_data = '0;
+  logic                     init_wr_en = 1'b0;
+  logic [       BROW_W-1:0] init_wr_row = '0;
+  logic                     copy_last = 1'b0;
+  logic                     copy_best_post = 1'b0;
+  logic                     copy_best_last = 1'b0;
+  logic [  CORR_WORD_W-1:0] corr_word_addr = '0;
+  wire  [             63:0] corr_word;
+
+  always #5 clk = ~clk;
+
+  chv_vnu #(
+      .N_MAX    (N_MAX),
+      .M_MAX    (M_MAX),
+      .E_MAX    (E_MAX),
+      .LANES    (LANES),
+      .SNAPSHOTS(SNAPSHOTS),
+      .W_MAX    (W_MAX)
+  ) dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .job_window    (job_window),
+      .pipe_adv_front(pipe_adv_front),
+      .pipe_adv_back (pipe_adv_back),
+      .rd_stall      (rd_stall),
+      .de_valid      (de_valid),
+      .de_lane_var   (de_lane_var),
+      .de_lane_valid (de_lane_valid),
+      .de_lane_first (de_lane_first),
+      .de_lane_last  (de_lane_last),
+      .de_lane_desc  (de_lane_desc),
+      .rd_valid      (rd_valid),
+      .rd_parity     (rd_parity),
+      .rd_r_old      (rd_r_old),
+      .sc_valid      (sc_valid),
+      .sc_msg        (sc_msg),
+      .wb_valid      (wb_valid),
+      .wb_parity     (wb_parity),
+      .wb_r_new      (wb_r_new),
+      .pa_valid      (pa_valid),
+      .pa_hd_new     (pa_hd_new),
+      .pa_prev_hd    (pa_prev_hd),
+      .pa_late       (pa_late),
+      .os_valid      (os_valid),
+      .os_check_unsat(os_check_unsat),
+      .os_offer      (os_offer),
+      .os_offer_var  (os_offer_var),
+      .os_offer_count(os_offer_count),
+      .prior_rd_data (prior_rd_data),
+      .init_wr_en    (init_wr_en),
+      .init_wr_row   (init_wr_row),
+      .copy_last     (copy_last),
+      .copy_best_post(copy_best_post),
+      .copy_best_last(copy_best_last),
+      .corr_word_addr(corr_word_addr),
+      .corr_word     (corr_word)
+  );
+
+  // table and sequential reference, in row order
+  row_t               rows                [];
+  state_t             check_state         [];
+  int                 rows_used;
+  int                 vars_used;
+  int                 norm_code;
+  int                 window;
+  int                 post                [N_MAX];
+  bit                 prev_hd             [N_MAX];
+  bit                 touch               [N_MAX];
+  bit      [HIST-1:0] history             [N_MAX];
+
+  // state as the unit holds it at each clock edge
+  bit                 pending             [N_MAX];
+  int                 held_post           [N_MAX];
+  bit                 post_known          [N_MAX];
+  bit                 last_hd             [N_MAX];
+  bit                 last_known          [N_MAX];
+  bit                 best_hd             [N_MAX];
+  bit                 best_known          [N_MAX];
+
+  // run controller
+  flight_t            issue               [$    ];
+  flight_t            de;
+  flight_t            rd;
+  flight_t            sc;
+  flight_t            wb;
+  flight_t            pa;
+  flight_t            os;
+  int                 decide_at           [int];
+  int                 drop_sweep = -1;
+  int                 sweep_count = 0;
+  int                 gap_percent;
+  int                 hold_percent;
+  int                 copy_percent;
+  int                 stuck = 0;
+  bit                 trace = 0;
+
+  // statistics
+  int                 cycle = 0;
+  int                 errors = 0;
+  int                 rows_checked = 0;
+  int                 parity_rows = 0;
+  int                 stalls = 0;
+  int                 bypass_reads = 0;
+  int                 holds = 0;
+  int                 drops = 0;
+  int                 late_flips = 0;
+  int                 offers = 0;
+  int                 copies              [3    ] = '{0, 0, 0};
+  int                 boundary_copies = 0;
+  int                 corr_bits = 0;
+  int                 init_rows = 0;
+  int                 low_priors = 0;
+  int                 small_tables = 0;
+
+  function automatic int sat6(int x);
+    return (x > MSG_MAX) ? MSG_MAX : (x < -MSG_MAX) ? -MSG_MAX : x;
+  endfunction
+
+  function automatic int sat8(int x);
+    return (x > POST_MAX) ? POST_MAX : (x < -POST_MAX) ? -POST_MAX : x;
+  endfunction
+
+  function automatic int normalize(int code, int magnitude);
+    case (code)
+      0: return magnitude;
+      1: return magnitude - (magnitude >> 3);
+      2: return magnitude - (magnitude >> 2);
+      default: return (magnitude >> 1) + (magnitude >> 3);
+    endcase
+  endfunction
+
+  function automatic int newest_ones(bit [HIST-1:0] bits, int count_window);
+    int ones = 0;
+    for (int i = 0; i < count_window && i < HIST; i++) ones += bits[i];
+    return ones;
+  endfunction
+
+  function automatic int noise_message();
+    return $urandom_range(2 * MSG_MAX) - MSG_MAX;
+  endfunction
+
+  function automatic flight_t bubble();
+    flight_t empty;
+    empty.valid  = 0;
+    empty.drain  = 0;
+    empty.row    = 0;
+    empty.parity = 0;
+    empty.zero_r = 0;
+    empty.first  = 0;
+    empty.last   = 0;
+    empty.sweep  = -1;
+    return empty;
+  endfunction
+
+  // random table with occurrence flags in table order
+  task automatic build_table(int row_count, int var_count, int idle_percent);
+    int banks[LANES];
+    int used;
+    int limit;
+    int choices;
+    int seen_first[int];
+    int seen_last[int];
+
+    rows = new[row_count];
+    check_state = new[row_count];
+    foreach (check_state[row]) begin
+      for (int d = 0; d < CPW; d++) begin
+        check_state[row].min1n[d] = $urandom_range(MSG_MAX);
+        check_state[row].min2n[d] = $urandom_range(MSG_MAX);
+        check_state[row].pos[d]   = $urandom_range(MAX_WEIGHT - 1);
+      end
+      for (int lane = 0; lane < LANES; lane++) check_state[row].sign[lane] = $urandom_range(1);
+    end
+    rows_used = row_count;
+    vars_used = var_count;
+    for (int row = 0; row < row_count; row++) begin
+      rows[row].descs = ($urandom_range(99) < idle_percent) ? 0 : $urandom_range(CPW, 1);
+      used = 0;
+      for (int d = 0; d < CPW; d++) begin
+        rows[row].weight[d] = 0;
+        rows[row].start[d]  = used;
+        rows[row].synd[d]   = $urandom_range(1);
+        if (d < rows[row].descs) begin
+          limit = LANES - used - (rows[row].descs - d - 1);
+          if (limit > MAX_WEIGHT) limit = MAX_WEIGHT;
+          rows[row].weight[d] = ($urandom_range(1)) ? $urandom_range(limit, 1) : limit;
+          for (int j = 0; j < rows[row].weight[d]; j++) rows[row].desc_of[used+j] = d;
+          used += rows[row].weight[d];
+        end
+      end
+      rows[row].slots = used;
+
+      // every bank has a variable below var_count, because var_count is at least LANES
+      foreach (banks[lane]) banks[lane] = lane;
+      banks.shuffle();
+      for (int lane = 0; lane < LANES; lane++) begin
+        choices = (var_count - banks[lane] + LANES - 1) / LANES;
+        rows[row].var_index[lane] = banks[lane] + LANES * $urandom_range(choices - 1);
+        if (lane >= used) rows[row].desc_of[lane] = 0;
+      end
+    end
+
+    for (int row = 0; row < row_count; row++) begin
+      for (int lane = 0; lane < rows[row].slots; lane++) begin
+        rows[row].first[lane] = !seen_first.exists(rows[row].var_index[lane]);
+        seen_first[rows[row].var_index[lane]] = 1;
+      end
+    end
+    for (int row = row_count - 1; row >= 0; row--) begin
+      for (int lane = 0; lane < rows[row].slots; lane++) begin
+        rows[row].last[lane] = !seen_last.exists(rows[row].var_index[lane]);
+        seen_last[rows[row].var_index[lane]] = 1;
+      end
+    end
+  endtask
+
+  task automatic queue_sweep(bit zero_r, bit follows, bit parity);
+    flight_t entry;
+
+    entry = bubble();
+    for (int row = 0; row < rows_used; row++) begin
+      entry.valid  = 1;
+      entry.row    = row;
+      entry.parity = parity;
+      entry.zero_r = zero_r;
+      entry.first  = follows && row == 0;
+      entry.last   = row == rows_used - 1;
+      entry.sweep  = sweep_count;
+      issue.push_back(entry);
+      while ($urandom_range(99) < gap_percent) issue.push_back(bubble());
+    end
+    sweep_count++;
+  endtask
+
+  task automatic queue_drain();
+    flight_t entry;
+    entry = bubble();
+    entry.drain = 1;
+    issue.push_back(entry);
+  endtask
+
+  // whole row in table order, as the check unit and the syndrome unit would see it
+  task automatic compute_row(ref flight_t entry);
+    row_t row;
+    int   lane;
+    int   v;
+    int   q         [LANES];
+    bit   hd_old    [LANES];
+    int   magnitude;
+    int   min1;
+    int   min2;
+    int   position;
+    bit   sign_all;
+    int   min1n;
+    int   min2n;
+    bit   flip;
+
+    row = rows[entry.row];
+    for (int slot = 0; slot < LANES; slot++) begin
+      entry.r_old[slot] = noise_message();
+      entry.r_new[slot] = noise_message();
+      entry.offer[slot] = 0;
+      entry.count[slot] = 0;
+      entry.late[slot]  = 0;
+    end
+    for (int d = 0; d < CPW; d++) entry.unsat[d] = $urandom_range(1);
+
+    for (int slot = 0; slot < row.slots; slot++) begin
+      v = row.var_index[slot];
+      entry.prev_hd[slot] = prev_hd[v];
+    end
+    if (entry.parity) return;
+
+    for (int d = 0; d < row.descs; d++) begin
+      min1 = MSG_MAX + 1;
+      min2 = MSG_MAX;
+      position = 0;
+      sign_all = row.synd[d];
+      for (int j = 0; j < row.weight[d]; j++) begin
+        lane = row.start[d] + j;
+        v = row.var_index[lane];
+        entry.r_old[lane] = 0;
+        if (!entry.zero_r) begin
+          entry.r_old[lane] = (j == check_state[entry.row].pos[d]) ?
+              check_state[entry.row].min2n[d] : check_state[entry.row].min1n[d];
+          if (check_state[entry.row].sign[lane]) entry.r_old[lane] = -entry.r_old[lane];
+        end
+        hd_old[lane] = post[v] < 0;
+        q[lane] = post[v] - entry.r_old[lane];
+        entry.msg[lane] = sat6(q[lane]);
+        magnitude = (entry.msg[lane] < 0) ? -entry.msg[lane] : entry.msg[lane];
+        sign_all ^= entry.msg[lane] < 0;
+        if (magnitude < min1) begin
+          min1 = magnitude;
+          position = j;
+        end
+      end
+      for (int j = 0; j < row.weight[d]; j++) begin
+        lane = row.start[d] + j;
+        magnitude = (entry.msg[lane] < 0) ? -entry.msg[lane] : entry.msg[lane];
+        if (j != position && magnitude < min2) min2 = magnitude;
+      end
+
+      min1n = normalize(norm_code, min1);
+      min2n = normalize(norm_code, min2);
+      check_state[entry.row].min1n[d] = min1n;
+      check_state[entry.row].min2n[d] = min2n;
+      check_state[entry.row].pos[d] = position;
+      entry.unsat[d] = row.synd[d];
+      for (int j = 0; j < row.weight[d]; j++) begin
+        lane = row.start[d] + j;
+        v = row.var_index[lane];
+        check_state[entry.row].sign[lane] = sign_all ^ (entry.msg[lane] < 0);
+        entry.r_new[lane] = (j == position) ? min2n : min1n;
+        if (check_state[entry.row].sign[lane]) entry.r_new[lane] = -entry.r_new[lane];
+        entry.post_new[lane] = sat8(q[lane] + entry.r_new[lane]);
+        entry.hd_new[lane]   = entry.post_new[lane] < 0;
+        entry.unsat[d] ^= entry.hd_new[lane];
+        post[v] = entry.post_new[lane];
+      end
+    end
+
+    // late flips, touch and history
+    for (int slot = 0; slot < row.slots; slot++) begin
+      v = row.var_index[slot];
+      entry.late[slot] = !row.first[slot] && entry.hd_new[slot] != hd_old[slot];
+      if (entry.late[slot]) late_flips++;
+      touch[v] = (row.first[slot] ? 1'b0 : touch[v]) | entry.unsat[row.desc_of[slot]] | entry.late[slot];
+      if (row.last[slot]) begin
+        flip = entry.hd_new[slot] ^ prev_hd[v];
+        history[v] = {history[v][HIST-2:0], flip};
+        prev_hd[v] = entry.hd_new[slot];
+        entry.offer[slot] = touch[v];
+        entry.count[slot] = newest_ones(history[v], window);
+        if (touch[v]) offers++;
+      end
+    end
+  endtask
+
+  function automatic bit written_now(int var_index, bit writing);
+    if (!writing) return 0;
+    for (int lane = 0; lane < rows[wb.row].slots; lane++) begin
+      if (rows[wb.row].var_index[lane] == var_index) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic bit expected_stall(bit writing, output bit bypass);
+    bit stall = 0;
+    bypass = 0;
+    if (!rd.valid || rd.parity) return 0;
+    for (int lane = 0; lane < rows[rd.row].slots; lane++) begin
+      if (pending[rows[rd.row].var_index[lane]]) begin
+        if (written_now(rows[rd.row].var_index[lane], writing)) bypass = 1;
+        else stall = 1;
+      end
+    end
+    return stall;
+  endfunction
+
+  task automatic drive();
+    int var_index;
+
+    de_valid      = de.valid;
+    de_lane_valid = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (de.valid && lane < rows[de.row].slots) begin
+        de_lane_valid[lane] = 1'b1;
+        de_lane_var[lane*VAR_W+:VAR_W] = rows[de.row].var_index[lane];
+        de_lane_first[lane] = rows[de.row].first[lane];
+        de_lane_last[lane] = rows[de.row].last[lane];
+        de_lane_desc[lane*DESC_W+:DESC_W] = rows[de.row].desc_of[lane];
+      end else begin
+        // inactive lanes often name a variable that is in flight
+        var_index = $urandom_range(1) ? $urandom_range(vars_used - 1) : $urandom_range(N_MAX - 1);
+        de_lane_var[lane*VAR_W+:VAR_W] = var_index;
+        de_lane_first[lane] = $urandom_range(1);
+        de_lane_last[lane] = $urandom_range(1);
+        de_lane_desc[lane*DESC_W+:DESC_W] = $urandom();
+      end
+    end
+
+    rd_valid  = rd.valid;
+    rd_parity = rd.valid ? rd.parity : $urandom_range(1);
+    for (int lane = 0; lane < LANES; lane++) begin
+      rd_r_old[lane*MSG_W+:MSG_W] = rd.valid ? rd.r_old[lane] : noise_message();
+    end
+
+    sc_valid  = sc.valid;
+    wb_valid  = wb.valid;
+    wb_parity = wb.valid ? wb.parity : $urandom_range(1);
+    for (int lane = 0; lane < LANES; lane++) begin
+      wb_r_new[lane*MSG_W+:MSG_W] = wb.valid ? wb.r_new[lane] : noise_message();
+    end
+
+    pa_valid = pa.valid;
+    os_valid = os.valid;
+    for (int d = 0; d < CPW; d++) os_check_unsat[d] = os.valid ? os.unsat[d] : $urandom_range(1);
+
+    corr_word_addr = $urandom();
+  endtask
+
+  task automatic report(string signal, flight_t entry, int lane, int got, int expected);
+    $display("ERROR cycle %0d: %s row %0d sweep %0d lane %0d is %0d, expected %0d", cycle, signal,
+             entry.row, entry.sweep, lane, got, expected);
+    errors++;
+  endtask
+
+  task automatic check_outputs();
+    int v;
+
+    if (sc.valid && !sc.parity) begin
+      for (int lane = 0; lane < rows[sc.row].slots; lane++) begin
+        if (sc_msg[lane*MSG_W+:MSG_W] !== MSG_W'(sc.msg[lane]))
+          report("sc_msg", sc, lane, int'($signed(sc_msg[lane*MSG_W+:MSG_W])), sc.msg[lane]);
+      end
+    end
+
+    if (pa.valid) begin
+      for (int lane = 0; lane < rows[pa.row].slots; lane++) begin
+        if (pa_prev_hd[lane] !== pa.prev_hd[lane])
+          report("pa_prev_hd", pa, lane, pa_prev_hd[lane], pa.prev_hd[lane]);
+        if (pa.parity) continue;
+        if (pa_hd_new[lane] !== pa.hd_new[lane])
+          report("pa_hd_new", pa, lane, pa_hd_new[lane], pa.hd_new[lane]);
+        if (pa_late[lane] !== pa.late[lane])
+          report("pa_late", pa, lane, pa_late[lane], pa.late[lane]);
+      end
+    end
+
+    if (os.valid && !os.parity) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (os_offer[lane] !== os.offer[lane]) begin
+          report("os_offer", os, lane, os_offer[lane], os.offer[lane]);
+        end else if (os.offer[lane]) begin
+          if (os_offer_var[lane*VAR_W+:VAR_W] !== VAR_W'(rows[os.row].var_index[lane]))
+            report("os_offer_var", os, lane, os_offer_var[lane*VAR_W+:VAR_W],
+                   rows[os.row].var_index[lane]);
+          if (os_offer_count[lane*COUNT_W+:COUNT_W] !== COUNT_W'(os.count[lane]))
+            report("os_offer_count", os, lane, os_offer_count[lane*COUNT_W+:COUNT_W],
+                   os.count[lane]);
+        end
+      end
+    end
+
+    for (int bit_index = 0; bit_index < 64; bit_index++) begin
+      v = corr_word_addr * 64 + bit_index;
+      if (!best_known[v]) continue;
+      corr_bits++;
+      if (corr_word[bit_index] !== best_hd[v]) begin
+        $display("ERROR cycle %0d: corr_word bit of variable %0d is %b, expected %b", cycle, v,
+                 corr_word[bit_index], best_hd[v]);
+        errors++;
+      end
+    end
+  endtask
+
+  function automatic bit pipeline_busy();
+    return rd.valid || sc.valid || wb.valid || pa.valid || os.valid;
+  endfunction
+
+  function automatic flight_t next_issue();
+    if (issue.size() != 0 && issue[0].drain) begin
+      if (pipeline_busy()) return bubble();
+      void'(issue.pop_front());
+    end
+    if (issue.size() == 0) return bubble();
+    return issue.pop_front();
+  endfunction
+
+  // copies take the state before the edge
+  task automatic apply_copies();
+    bit old_last[N_MAX];
+    bit old_last_known[N_MAX];
+
+    if (copy_best_last) begin
+      old_last = last_hd;
+      old_last_known = last_known;
+    end
+    if (copy_last) begin
+      copies[0]++;
+      foreach (last_hd[v]) begin
+        last_hd[v] = held_post[v] < 0;
+        last_known[v] = post_known[v];
+      end
+    end
+    if (copy_best_post) begin
+      copies[1]++;
+      foreach (best_hd[v]) begin
+        best_hd[v] = held_post[v] < 0;
+        best_known[v] = post_known[v];
+      end
+    end
+    if (copy_best_last) begin
+      copies[2]++;
+      best_hd = old_last;
+      best_known = old_last_known;
+    end
+  endtask
+
+  task automatic pick_copies(bit boundary);
+    int choice;
+
+    copy_last = 1'b0;
+    copy_best_post = 1'b0;
+    copy_best_last = 1'b0;
+    if (!boundary && $urandom_range(99) >= copy_percent) return;
+    if (boundary) boundary_copies++;
+    choice = $urandom_range(5);
+    copy_last = choice != 1;
+    copy_best_post = choice == 1 || choice == 2;
+    copy_best_last = choice == 3 || choice == 4;
+  endtask
+
+  task automatic step();
+    bit hold;
+    bit writing;
+    bit expected;
+    bit bypass;
+    bit dropping;
+    bit boundary;
+
+    @(negedge clk);
+    cycle++;
+    if (cycle > WATCHDOG) begin
+      $display("ERROR cycle %0d: watchdog, the test did not finish", cycle);
+      $fatal(1, "watchdog");
+    end
+
+    // stage control of the run controller
+    boundary = 0;
+    foreach (decide_at[sweep]) if (decide_at[sweep] == cycle) boundary = 1;
+    dropping = drop_sweep >= 0 && decide_at.exists(drop_sweep) && decide_at[drop_sweep] == cycle;
+    hold = wb.valid && wb.first &&
+        !(decide_at.exists(wb.sweep - 1) && decide_at[wb.sweep-1] <= cycle);
+    if (wb.valid && !hold && $urandom_range(99) < hold_percent) hold = 1;
+    if (dropping) hold = 1;
+    if (hold) holds++;
+    writing = wb.valid && !hold && !wb.parity;
+
+    drive();
+    init_wr_en = 1'b0;
+    prior_rd_data = {LANES{$urandom()}};
+    pick_copies(boundary);
+    pipe_adv_back  = !hold;
+    pipe_adv_front = 1'b0;
+    #1;
+
+    expected = expected_stall(writing, bypass);
+    if (rd_stall !== expected) begin
+      $display("ERROR cycle %0d: rd_stall is %b, expected %b (row %0d sweep %0d%s)", cycle,
+               rd_stall, expected, rd.row, rd.sweep, writing ? ", write back writing" : "");
+      errors++;
+    end
+    pipe_adv_front = !hold && rd_stall === 1'b0;
+    #1;
+
+    if (rd.valid && !rd.parity && rd_stall === 1'b1) stalls++;
+    if (rd.valid && pipe_adv_front && bypass) bypass_reads++;
+    if (rd.valid && !pipe_adv_front && !hold) stuck++;
+    else stuck = 0;
+    if (stuck > STUCK_LIMIT) begin
+      $display("ERROR cycle %0d: row %0d sweep %0d stalled in RD for %0d cycles", cycle, rd.row,
+               rd.sweep, stuck);
+      $fatal(1, "stuck stall");
+    end
+    if (trace) begin
+      $display(
+          "cycle %0d: de %0d/%0d rd %0d/%0d sc %0d/%0d wb %0d/%0d pa %0d os %0d hold %b stall %b copies %b%b%b",
+          cycle, de.valid, de.row, rd.valid, rd.row, sc.valid, sc.row, wb.valid, wb.row, pa.valid,
+          os.valid, hold, rd_stall, copy_last, copy_best_post, copy_best_last);
+    end
+    check_outputs();
+
+    // clock edge
+    apply_copies();
+    if (writing) begin
+      for (int lane = 0; lane < rows[wb.row].slots; lane++) begin
+        pending[rows[wb.row].var_index[lane]]   = 0;
+        held_post[rows[wb.row].var_index[lane]] = wb.post_new[lane];
+      end
+    end
+    if (pa.valid && pa.last) decide_at[pa.sweep] = cycle + 1;
+    os = pa;
+    pa = pipe_adv_back ? wb : bubble();
+    if (pipe_adv_back) begin
+      wb = sc;
+      sc = pipe_adv_front ? rd : bubble();
+    end
+    if (pipe_adv_front) begin
+      if (rd.valid && !rd.parity) begin
+        for (int lane = 0; lane < rows[rd.row].slots; lane++)
+        pending[rows[rd.row].var_index[lane]] = 1;
+      end
+      rd = de;
+      if (rd.valid) begin
+        compute_row(rd);
+        rows_checked++;
+        if (rd.parity) parity_rows++;
+      end
+      de = next_issue();
+    end
+    if (dropping) begin
+      de = bubble();
+      rd = bubble();
+      sc = bubble();
+      wb = bubble();
+      issue.delete();
+      drop_sweep = -1;
+      drops++;
+    end
+  endtask
+
+  task automatic run_until_idle();
+    while (issue.size() != 0 || de.valid || pipeline_busy()) step();
+    step();
+  endtask
+
+  // priors of the job, one bank row per write with random gaps
+  task automatic initialize(int var_count);
+    logic [PRIOR_W-1:0] raw;
+    int value;
+
+    for (int row = 0; row < (var_count + LANES - 1) / LANES; row++) begin
+      while ($urandom_range(3) == 0) step();
+      @(negedge clk);
+      cycle++;
+      drive();
+      pick_copies(0);
+      pipe_adv_back  = 1'b1;
+      pipe_adv_front = 1'b1;
+      init_wr_en     = 1'b1;
+      init_wr_row    = row;
+      for (int lane = 0; lane < LANES; lane++) begin
+        raw = ($urandom_range(15) == 0) ? 6'h20 : $urandom();
+        prior_rd_data[lane*PRIOR_W+:PRIOR_W] = raw;
+        value = int'($signed(raw));
+        if (value == -32) begin
+          value = -31;
+          low_priors++;
+        end
+        post[row*LANES+lane]    = value;
+        prev_hd[row*LANES+lane] = value < 0;
+        touch[row*LANES+lane]   = 0;
+        history[row*LANES+lane] = '0;
+      end
+      #2;
+      if (rd_stall !== 1'b0) begin
+        $display("ERROR cycle %0d: rd_stall is %b with the pipeline empty", cycle, rd_stall);
+        errors++;
+      end
+      check_outputs();
+      apply_copies();
+      for (int lane = 0; lane < LANES; lane++) begin
+        pending[row*LANES+lane]    = 0;
+        held_post[row*LANES+lane]  = post[row*LANES+lane];
+        post_known[row*LANES+lane] = 1;
+      end
+      init_rows++;
+    end
+  endtask
+
+  task automatic run_job(int job);
+    int row_count;
+    int var_count;
+    int sweeps;
+    int ending;
+
+    // settings change between jobs with the pipeline empty
+    norm_code  = $urandom_range(3);
+    window     = ($urandom_range(4) == 0) ? $urandom_range(15) : $urandom_range(HIST, 1);
+    job_window = window;
+
+    case ($urandom_range(
+        9
+    ))
+      0, 1:    row_count = 1;
+      2:       row_count = 2;
+      3:       row_count = 3;
+      4, 5, 6: row_count = $urandom_range(12, 4);
+      7, 8:    row_count = $urandom_range(30, 13);
+      default: row_count = $urandom_range(W_MAX, W_MAX - 8);
+    endcase
+    if (row_count <= 2) small_tables++;
+    var_count = $urandom_range(3 * LANES, LANES);
+    if ($urandom_range(5) == 0) var_count = $urandom_range(N_MAX, LANES);
+    build_table(row_count, var_count, $urandom_range(3) == 0 ? 20 : 3);
+    if (trace)
+      $display(
+          "job %0d: rows %0d, variables %0d, norm %0d, window %0d",
+          job,
+          row_count,
+          var_count,
+          norm_code,
+          window
+      );
+
+    gap_percent  = ($urandom_range(2) == 0) ? 0 : $urandom_range(30);
+    hold_percent = ($urandom_range(3) == 0) ? 5 : 0;
+    copy_percent = ($urandom_range(1) == 0) ? 0 : 3;
+    initialize(var_count);
+    repeat ($urandom_range(2)) step();
+
+    sweeps = (row_count > 64) ? $urandom_range(2, 1) : $urandom_range(8, 1);
+    for (int sweep = 0; sweep < sweeps; sweep++) queue_sweep(sweep == 0, sweep != 0, 0);
+
+    // parity pass with sweeps after it, or a next sweep dropped at the decision
+    ending = $urandom_range(3);
+    if (ending == 1) begin
+      queue_drain();
+      queue_sweep(0, 0, 1);
+      if ($urandom_range(1)) begin
+        queue_drain();
+        queue_sweep(0, 0, 0);
+        queue_sweep(0, 1, 0);
+      end
+    end else if (ending >= 2) begin
+      drop_sweep = sweep_count - 1;
+      queue_sweep(0, 1, 0);
+    end
+    run_until_idle();
+    drop_sweep = -1;
+    decide_at.delete();
+  endtask
+
+  initial begin
+    int seed_value;
+
+    if (!$value$plusargs("SEED=%d", seed_value)) seed_value = 1;
+    trace = $test$plusargs("TRACE");
+    process::self().srandom(seed_value);
+    de = bubble();
+    rd = bubble();
+    sc = bubble();
+    wb = bubble();
+    pa = bubble();
+    os = bubble();
+    vars_used = N_MAX;
+    rows_used = 1;
+    build_table(1, LANES, 0);
+
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    step();
+
+    for (int job = 0; job < JOBS; job++) run_job(job);
+    repeat (4) step();
+
+    if (stalls == 0 || bypass_reads == 0 || holds == 0 || drops == 0 || parity_rows == 0 ||
+        late_flips == 0 || offers == 0 || copies[0] == 0 || copies[1] == 0 || copies[2] == 0 ||
+        boundary_copies == 0 || low_priors == 0 || small_tables == 0) begin
+      $display(
+          "ERROR stimulus missed a case: stalls %0d, bypass %0d, holds %0d, drops %0d, parity %0d, late %0d, offers %0d, copies %0d/%0d/%0d, boundary %0d, priors -32 %0d, small %0d",
+          stalls, bypass_reads, holds, drops, parity_rows, late_flips, offers, copies[0],
+          copies[1], copies[2], boundary_copies, low_priors, small_tables);
+      errors++;
+    end
+
+    $display(
+        "rows %0d (parity %0d), init rows %0d, stalls %0d, bypass reads %0d, holds %0d, drops %0d, late flips %0d, offers %0d, copies %0d/%0d/%0d, correction bits %0d",
+        rows_checked, parity_rows, init_rows, stalls, bypass_reads, holds, drops, late_flips,
+        offers, copies[0], copies[1], copies[2], corr_bits);
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
