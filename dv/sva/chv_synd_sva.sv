@@ -1,0 +1,205 @@
+module chv_synd_sva #(
+    parameter N_W = 13
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [63:0] s_axis_tdata,
+    input logic [23:0] s_axis_tuser,
+    input logic        s_axis_tlast,
+    input logic        s_axis_tvalid,
+    input logic        s_axis_tready,
+
+    input logic [63:0] m_axis_tdata,
+    input logic [ 7:0] m_axis_tuser,
+    input logic        m_axis_tlast,
+    input logic        m_axis_tvalid,
+    input logic        m_axis_tready,
+
+    input logic [N_W-1:0] code_n,
+    input logic           stray_pulse,
+    input logic           job_start,
+    input logic           head_synd_ready,
+    input logic [    7:0] head_synd_err,
+    input logic           head_synd_buf,
+    input logic           job_synd_buf,
+    input logic           synd_release,
+
+    input logic pa_valid,
+    input logic pa_last_row,
+    input logic sum_valid,
+
+    input logic res_valid,
+    input logic res_ready,
+    input logic res_corr,
+    input logic result_busy,
+    input logic result_done,
+
+    input logic [1:0] buf_busy,
+    input logic       buf_write,
+    input logic       buf_write_sel
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  wire  s_hs = s_axis_tvalid && s_axis_tready;
+  wire  m_hs = m_axis_tvalid && m_axis_tready;
+
+  // packet boundaries and ownership seen from outside
+  logic s_first;
+  logic run_owned;
+  logic run_buf;
+  int   m_beats;
+  int   m_expected;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s_first    <= 1'b1;
+      run_owned  <= 1'b0;
+      run_buf    <= 1'b0;
+      m_beats    <= 0;
+      m_expected <= 0;
+    end else begin
+      if (s_hs) begin
+        s_first <= s_axis_tlast;
+      end
+
+      if (job_start) begin
+        run_owned <= head_synd_ready && !synd_release;
+        run_buf   <= head_synd_buf;
+      end else if (synd_release) begin
+        run_owned <= 1'b0;
+      end
+
+      if (res_valid && res_ready) begin
+        m_beats    <= 0;
+        m_expected <= (res_corr && code_n != 0) ? 2 + (code_n + 63) / 64 : 2;
+      end else if (m_hs) begin
+        m_beats <= m_beats + 1;
+      end
+    end
+  end
+
+  // reset
+  ready_low_after_reset :
+  assert property ($past(!rst_n) |-> !s_axis_tready && !m_axis_tvalid);
+
+  // s_axis source rules
+  s_axis_payload_held :
+  assert property (disable iff (!rst_n)
+    s_axis_tvalid && !s_axis_tready |=> s_axis_tvalid && $stable(
+      s_axis_tdata
+  ) && $stable(
+      s_axis_tuser
+  ) && $stable(
+      s_axis_tlast
+  ));
+
+  s_axis_ready_needs_free_buffer :
+  assert property (disable iff (!rst_n) s_first && s_axis_tready |-> buf_busy != 2'b11);
+
+  stray_one_per_packet :
+  assert property (disable iff (!rst_n) stray_pulse |-> $past(s_first && s_hs));
+
+  // m_axis
+  m_axis_payload_held :
+  assert property (disable iff (!rst_n)
+    m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
+      m_axis_tdata
+  ) && $stable(
+      m_axis_tuser
+  ) && $stable(
+      m_axis_tlast
+  ));
+
+  m_axis_no_gap :
+  assert property (disable iff (!rst_n) m_hs && !m_axis_tlast |=> m_axis_tvalid && $stable(
+      m_axis_tuser
+  ));
+
+  m_axis_tag_in_header :
+  assert property (disable iff (!rst_n) m_axis_tvalid |-> m_axis_tuser == m_axis_tdata[7:0] ||
+      m_beats != 0);
+
+  m_axis_packet_length :
+  assert property (disable iff (!rst_n) m_hs && m_axis_tlast |-> m_beats + 1 == m_expected);
+
+  m_axis_last_ends :
+  assert property (disable iff (!rst_n) m_hs && m_axis_tlast |=> !m_axis_tvalid);
+
+  handover_starts_packet :
+  assert property (disable iff (!rst_n) res_valid && res_ready |=> m_axis_tvalid && result_busy);
+
+  no_handover_while_busy :
+  assert property (disable iff (!rst_n) result_busy |-> !res_ready);
+
+  done_after_last_beat :
+  assert property (disable iff (!rst_n) m_hs && m_axis_tlast |=> result_done);
+
+  done_one_per_packet :
+  assert property (disable iff (!rst_n) result_done |-> $past(m_hs && m_axis_tlast));
+
+  // sweep summary
+  summary_after_last_row :
+  assert property (disable iff (!rst_n) pa_valid && pa_last_row |=> sum_valid);
+
+  summary_one_per_sweep :
+  assert property (disable iff (!rst_n) sum_valid |-> $past(pa_valid && pa_last_row));
+
+  // buffer ownership
+  head_status_exclusive :
+  assert property (disable iff (!rst_n) head_synd_ready |-> head_synd_err == 8'h00);
+
+  head_buffer_not_written :
+  assert property (disable iff (!rst_n)
+    head_synd_ready && buf_write |-> buf_write_sel != head_synd_buf);
+
+  run_buffer_not_written :
+  assert property (disable iff (!rst_n) run_owned && buf_write |-> buf_write_sel != run_buf);
+
+  run_buffer_gathered :
+  assert property (disable iff (!rst_n) run_owned |-> job_synd_buf == run_buf);
+
+  written_buffer_owned :
+  assert property (disable iff (!rst_n) buf_write && !s_axis_tlast |=> buf_busy[$past(
+      buf_write_sel
+  )]);
+
+endmodule
+
+bind chv_synd chv_synd_sva #(
+    .N_W(N_W)
+) u_synd_sva (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .s_axis_tdata   (s_axis_tdata),
+    .s_axis_tuser   (s_axis_tuser),
+    .s_axis_tlast   (s_axis_tlast),
+    .s_axis_tvalid  (s_axis_tvalid),
+    .s_axis_tready  (s_axis_tready),
+    .m_axis_tdata   (m_axis_tdata),
+    .m_axis_tuser   (m_axis_tuser),
+    .m_axis_tlast   (m_axis_tlast),
+    .m_axis_tvalid  (m_axis_tvalid),
+    .m_axis_tready  (m_axis_tready),
+    .code_n         (code_n),
+    .stray_pulse    (stray_pulse),
+    .job_start      (job_start),
+    .head_synd_ready(head_synd_ready),
+    .head_synd_err  (head_synd_err),
+    .head_synd_buf  (head_synd_buf),
+    .job_synd_buf   (job_synd_buf),
+    .synd_release   (synd_release),
+    .pa_valid       (pa_valid),
+    .pa_last_row    (pa_last_row),
+    .sum_valid      (sum_valid),
+    .res_valid      (res_valid),
+    .res_ready      (res_ready),
+    .res_corr       (res_corr),
+    .result_busy    (result_busy),
+    .result_done    (result_done),
+    .buf_busy       (u_intake.buf_busy),
+    .buf_write      (u_intake.beat_write),
+    .buf_write_sel  (u_intake.beat_buf)
+);
