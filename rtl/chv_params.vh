@@ -1,4 +1,6 @@
 // derived widths, included inside a module body after its parameters
+// every module gets the whole set and uses only part of it
+/* verilator lint_off UNUSEDPARAM */
 localparam VAR_W = $clog2(N_MAX);
 localparam N_W = $clog2(N_MAX + 1);
 localparam CHK_W = $clog2(M_MAX);
@@ -18,3 +20,4 @@ localparam CORR_WORD_W = $clog2(CORR_WORDS);
 localparam SNAP_W = (SNAPSHOTS > 1) ? $clog2(SNAPSHOTS) : 1;
 localparam CS_DESC_W = 2 * `CHV_MAG_W + `CHV_POS_W;
 localparam CS_ROW_W = LANES + CPW * CS_DESC_W;
+/* verilator lint_on UNUSEDPARAM */
