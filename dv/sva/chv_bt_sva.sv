@@ -1,0 +1,272 @@
+module chv_bt_sva #(
+    parameter ROW_W   = 9,
+    parameter SLOTS_W = 7
+) (
+    input               clk,
+    input               rst_n,
+    input               job_start,
+    input               run_active,
+    input               run_decoding,
+    input               result_done,
+    input               abort_run,
+    input               pipe_adv_front,
+    input               pipe_adv_back,
+    input               rd_stall,
+    input               wb_hold,
+    input               drop,
+    input               decide_go,
+    input               is_valid,
+    input               is_parity,
+    input [  ROW_W-1:0] is_row,
+    input               de_valid,
+    input [  ROW_W-1:0] de_row,
+    input               rd_valid,
+    input [  ROW_W-1:0] rd_row,
+    input               rd_parity,
+    input               sc_valid,
+    input               wb_valid,
+    input [  ROW_W-1:0] wb_row,
+    input               wb_first,
+    input               wb_parity,
+    input               pa_valid,
+    input               os_valid,
+    input               sum_valid,
+    input               running,
+    input               pass_active,
+    input               copy_last,
+    input               copy_best_post,
+    input               copy_best_last,
+    input               prior_rd_en,
+    input               init_wr_en,
+    input               res_valid,
+    input               res_ready,
+    input [        7:0] max_iter,
+    input [SLOTS_W-1:0] perf_slots
+);
+
+  // sweep bookkeeping of the running job
+  int unsigned first_rows_written;
+  int unsigned decisions;
+  int unsigned sweeps_issued;
+  int unsigned results_owed;
+
+  wire first_write = wb_valid & pipe_adv_back & wb_first & ~wb_parity;
+  wire sweep_decision = sum_valid & running & ~pass_active;
+  wire first_issue = is_valid & pipe_adv_front & ~is_parity & (is_row == 0);
+  wire handover = res_valid & res_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n || job_start) begin
+      first_rows_written <= 0;
+      decisions <= 0;
+      sweeps_issued <= 0;
+    end else begin
+      first_rows_written <= first_rows_written + first_write;
+      decisions <= decisions + sweep_decision;
+      sweeps_issued <= sweeps_issued + first_issue;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      results_owed <= 0;
+    end else begin
+      results_owed <= results_owed + job_start - handover;
+    end
+  end
+
+  // advance enables
+  adv_back_is_not_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) pipe_adv_back == !wb_hold);
+
+  adv_front_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pipe_adv_front == (pipe_adv_back && !rd_stall));
+
+  // stage valids
+  de_loads :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pipe_adv_front && !drop |=> de_valid == $past(
+      is_valid
+  ));
+
+  de_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !pipe_adv_front && !drop |=> de_valid == $past(
+      de_valid
+  ) && (!de_valid || $stable(
+      de_row
+  )));
+
+  rd_loads :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pipe_adv_front && !drop |=> rd_valid == $past(
+      de_valid
+  ));
+
+  rd_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !pipe_adv_front && !drop |=> rd_valid == $past(
+      rd_valid
+  ) && (!rd_valid || $stable(
+      rd_row
+  )));
+
+  sc_loads :
+  assert property (@(posedge clk) disable iff (!rst_n) pipe_adv_back && !drop |=> sc_valid == $past(
+      rd_valid && !rd_stall
+  ));
+
+  sc_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !pipe_adv_back && !drop |=> sc_valid == $past(
+      sc_valid
+  ));
+
+  wb_loads :
+  assert property (@(posedge clk) disable iff (!rst_n) pipe_adv_back && !drop |=> wb_valid == $past(
+      sc_valid
+  ));
+
+  wb_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !pipe_adv_back && !drop |=> wb_valid && $stable(
+      wb_row
+  ));
+
+  pa_follows_wb :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> pa_valid == $past(
+      wb_valid && pipe_adv_back && !drop
+  ));
+
+  os_follows_pa :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> os_valid == $past(pa_valid));
+
+  drop_clears :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drop |=> !is_valid && !de_valid && !rd_valid && !sc_valid && !wb_valid);
+
+  parity_rows_never_stall :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid && rd_parity |-> !rd_stall);
+
+  // hold at WB
+  hold_only_first_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_hold |-> wb_valid && wb_first && (wb_row == 0));
+
+  first_row_after_decision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      first_write |-> (first_rows_written <= decisions + sweep_decision));
+
+  first_row_waits_one_decision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      first_write && (first_rows_written > decisions) |-> decide_go);
+
+  issue_within_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) first_issue |-> sweeps_issued < max_iter);
+
+  // decisions and copies
+  copies_only_at_decisions :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      copy_last || copy_best_post || copy_best_last |-> sum_valid && running);
+
+  copy_last_every_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) copy_last == sweep_decision);
+
+  one_best_source :
+  assert property (@(posedge clk) disable iff (!rst_n) !(copy_best_post && copy_best_last));
+
+  summary_only_when_open :
+  assert property (@(posedge clk) disable iff (!rst_n) sum_valid |-> running);
+
+  // job lifetime
+  start_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) job_start |-> !run_active);
+
+  active_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n) job_start |=> run_active && run_decoding);
+
+  result_once_per_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (results_owed <= 1) && (!handover || results_owed == 1));
+
+  start_after_handover :
+  assert property (@(posedge clk) disable iff (!rst_n) job_start |-> results_owed == 0);
+
+  res_valid_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) res_valid && !res_ready |=> res_valid);
+
+  decoding_ends_at_handover :
+  assert property (@(posedge clk) disable iff (!rst_n) handover |=> !run_decoding && run_active);
+
+  idle_after_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_done && run_active && !run_decoding |=> !run_active);
+
+  init_only_when_decoding :
+  assert property (@(posedge clk) disable iff (!rst_n) prior_rd_en |-> run_decoding && !is_valid);
+
+  init_write_follows_read :
+  assert property (@(posedge clk) disable iff (!rst_n) init_wr_en |-> $past(prior_rd_en));
+
+  slots_only_on_rows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      perf_slots != 0 |-> de_valid && pipe_adv_front);
+
+  // coverage of the short-table cases
+  hold_cover :
+  cover property (@(posedge clk) disable iff (!rst_n) wb_hold ##1 pipe_adv_back && wb_valid);
+
+  drop_held_row_cover :
+  cover property (@(posedge clk) disable iff (!rst_n) drop && wb_hold);
+
+  abort_cover :
+  cover property (@(posedge clk) disable iff (!rst_n) abort_run && running);
+
+endmodule
+
+bind chv_bt chv_bt_sva #(
+    .ROW_W  (ROW_W),
+    .SLOTS_W(SLOTS_W)
+) u_bt_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .job_start     (job_start),
+    .run_active    (run_active),
+    .run_decoding  (run_decoding),
+    .result_done   (result_done),
+    .abort_run     (abort_run),
+    .pipe_adv_front(pipe_adv_front),
+    .pipe_adv_back (pipe_adv_back),
+    .rd_stall      (rd_stall),
+    .wb_hold       (u_pipe.wb_hold),
+    .drop          (drop),
+    .decide_go     (decide_go),
+    .is_valid      (is_valid),
+    .is_parity     (is_parity),
+    .is_row        (is_row),
+    .de_valid      (de_valid),
+    .de_row        (de_row),
+    .rd_valid      (rd_valid),
+    .rd_row        (rd_row),
+    .rd_parity     (rd_parity),
+    .sc_valid      (sc_valid),
+    .wb_valid      (wb_valid),
+    .wb_row        (wb_row),
+    .wb_first      (u_pipe.wb_first_reg),
+    .wb_parity     (wb_parity),
+    .pa_valid      (pa_valid),
+    .os_valid      (os_valid),
+    .sum_valid     (sum_valid),
+    .running       (running),
+    .pass_active   (pass_reg),
+    .copy_last     (copy_last),
+    .copy_best_post(copy_best_post),
+    .copy_best_last(copy_best_last),
+    .prior_rd_en   (prior_rd_en),
+    .init_wr_en    (init_wr_en),
+    .res_valid     (res_valid),
+    .res_ready     (res_ready),
+    .max_iter      (max_iter_reg),
+    .perf_slots    (perf_slots)
+);

@@ -1,0 +1,177 @@
+module chv_regs_q_sva (
+    input        clk,
+    input        rst_n,
+    input        s_axil_awvalid,
+    input        s_axil_awready,
+    input        s_axil_wvalid,
+    input        s_axil_wready,
+    input [ 1:0] s_axil_bresp,
+    input        s_axil_bvalid,
+    input        s_axil_bready,
+    input        s_axil_arvalid,
+    input        s_axil_arready,
+    input [31:0] s_axil_rdata,
+    input [ 1:0] s_axil_rresp,
+    input        s_axil_rvalid,
+    input        s_axil_rready,
+    input        aw_have,
+    input        w_have,
+    input        irq,
+    input        commit_req,
+    input        commit_done,
+    input        jobs_active,
+    input        jobq_push,
+    input [ 1:0] jobq_push_slot,
+    input        job_start,
+    input [ 1:0] jobq_head_slot,
+    input [ 2:0] queue_count,
+    input        abort_queued,
+    input [ 1:0] abort_slot,
+    input [ 3:0] compl_count,
+    input        compl_pop,
+    input        result_done
+);
+
+  // slots holding a job that was pushed and not yet popped
+  logic [3:0] occupied;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      occupied <= 4'b0000;
+    end else begin
+      if (jobq_push) begin
+        occupied[jobq_push_slot] <= 1'b1;
+      end
+      if (job_start) begin
+        occupied[jobq_head_slot] <= 1'b0;
+      end
+    end
+  end
+
+  // a reset edge in the previous cycle, starts at zero because the checker is not reset itself
+  bit reset_edge = 1'b0;
+
+  always @(posedge clk) begin
+    reset_edge <= !rst_n;
+  end
+
+  // quiet outputs in reset and the cycle after it
+  ready_low_after_reset :
+  assert property (@(posedge clk) reset_edge |->
+      !s_axil_awready && !s_axil_wready && !s_axil_arready &&
+      !s_axil_bvalid && !s_axil_rvalid && !irq);
+
+  // s_axil handshakes
+  bvalid_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
+      s_axil_bresp
+  ));
+
+  rvalid_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+      s_axil_rdata
+  ) && $stable(
+      s_axil_rresp
+  ));
+
+  one_read_or_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(s_axil_arready && (s_axil_awready || s_axil_wready) && s_axil_arvalid &&
+      (s_axil_awvalid || s_axil_wvalid)));
+
+  no_read_during_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_arready |-> !aw_have && !w_have && !s_axil_bvalid && !s_axil_rvalid);
+
+  no_write_during_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_awready || s_axil_wready |-> !s_axil_rvalid && !s_axil_bvalid);
+
+  read_answers_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_arvalid && s_axil_arready |=> s_axil_rvalid);
+
+  write_answers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_have && w_have && !s_axil_bvalid |=> s_axil_bvalid);
+
+  // job queue
+  queue_count_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= 3'd4);
+
+  queue_count_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_count == 3'(occupied[0] + occupied[1] + occupied[2] + occupied[3]));
+
+  no_push_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n) jobq_push |-> queue_count < 3'd4);
+
+  push_into_free_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) jobq_push |-> !occupied[jobq_push_slot]);
+
+  no_pop_when_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) job_start |-> queue_count != 3'd0);
+
+  pop_a_pushed_job :
+  assert property (@(posedge clk) disable iff (!rst_n) job_start |-> occupied[jobq_head_slot]);
+
+  abort_a_queued_job :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_queued |-> occupied[abort_slot]);
+
+  // commit requests
+  commit_only_when_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_req |-> !jobs_active);
+
+  queue_keeps_jobs_active :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count != 0 |-> jobs_active);
+
+  // completion queue
+  compl_count_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) compl_count <= 4'd8);
+
+  compl_pop_not_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) compl_pop |-> compl_count != 0);
+
+  full_queue_cover :
+  cover property (@(posedge clk) disable iff (!rst_n) queue_count == 3'd4);
+
+  compl_overflow_cover :
+  cover property (@(posedge clk) disable iff (!rst_n) result_done && compl_count == 4'd8);
+
+endmodule
+
+bind chv_regs_q chv_regs_q_sva u_regs_q_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_axil_awvalid(s_axil_awvalid),
+    .s_axil_awready(s_axil_awready),
+    .s_axil_wvalid (s_axil_wvalid),
+    .s_axil_wready (s_axil_wready),
+    .s_axil_bresp  (s_axil_bresp),
+    .s_axil_bvalid (s_axil_bvalid),
+    .s_axil_bready (s_axil_bready),
+    .s_axil_arvalid(s_axil_arvalid),
+    .s_axil_arready(s_axil_arready),
+    .s_axil_rdata  (s_axil_rdata),
+    .s_axil_rresp  (s_axil_rresp),
+    .s_axil_rvalid (s_axil_rvalid),
+    .s_axil_rready (s_axil_rready),
+    .aw_have       (aw_have_reg),
+    .w_have        (w_have_reg),
+    .irq           (irq),
+    .commit_req    (commit_req),
+    .commit_done   (commit_done),
+    .jobs_active   (jobs_active),
+    .jobq_push     (jobq_push),
+    .jobq_push_slot(jobq_push_slot),
+    .job_start     (job_start),
+    .jobq_head_slot(jobq_head_slot),
+    .queue_count   (queue_count_reg),
+    .abort_queued  (abort_queued),
+    .abort_slot    (abort_slot),
+    .compl_count   (compl_count_reg),
+    .compl_pop     (compl_pop),
+    .result_done   (result_done)
+);
