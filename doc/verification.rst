@@ -1,0 +1,272 @@
+Chivilcoy-BP verification plan
+==============================
+
+The top-level testbench drives ``chv_top`` through its four bus ports and
+compares every result packet with a bit-exact transaction-level model. The
+model is written from the interface specification alone and predicts every
+header field and every correction word. The unit testbenches of the
+individual units are described with those units.
+
+Testbench
+---------
+
+The testbench is class-based SystemVerilog without UVM. It runs in the team
+simulator and in Verilator 5.052, in both builds. The large build is the
+default and the small build is selected by ``CHV_SMALL`` on the compile line.
+The file list ``dv/tb/tb_top.f`` holds only testbench files, and the RTL file
+list of the build is added in front of it.
+
+==========================  ==================================================
+File                        Contents
+==========================  ==================================================
+``dv/tb/chv_if.sv``         port interfaces and the cycle counter
+``dv/tb/chv_tb_pkg.sv``     build constants and the classes below
+``dv/tb/chv_code.svh``      edge table, its memory image and the check pass
+``dv/tb/chv_model.svh``     decoder and search model, check-node helper
+``dv/tb/chv_gen.svh``       random tables, priors and syndromes
+``dv/tb/chv_selftest.svh``  model self-test
+``dv/tb/chv_drivers.svh``   bus drivers, syndrome source and result sink
+``dv/tb/chv_env.svh``       host sequences, monitor, scoreboard, coverage
+``dv/tb/chv_tests.svh``     the tests
+``dv/tb/tb_top.sv``         clock, reset, ``chv_top``, test selection
+``dv/sva/chv_top_sva.sv``   port assertions, bound to ``chv_top``
+==========================  ==================================================
+
+A test is selected with ``+TEST=<name>`` and seeded with ``+SEED=<n>``. Every
+test runs under a watchdog of ``+TIMEOUT=<cycles>`` (4,000,000 by default),
+and a hang is reported as an error. A passing run ends with ``TEST PASSED``.
+A failing run prints one ``ERROR`` line per finding, then ``TEST FAILED``,
+and exits through ``$fatal``.
+
+The clock period in simulation is 16 ns. All timing checks are counted in
+clock cycles at the ports, so the period has no effect on the results.
+
+Drivers
+~~~~~~~
+
+Every driver inserts random idle cycles under the control of the test.
+
+====================  ========================================================
+Driver                Behaviour
+====================  ========================================================
+register master       one AXI4-Lite transaction at a time, address and data
+                      channels started independently, random ``BREADY`` and
+                      ``RREADY`` delay
+memory master         INCR bursts of 8-byte beats, random ``WVALID`` gaps,
+                      rows written whole or in pieces, single beats sometimes
+                      written twice with complementary strobes
+syndrome source       one packet per job, tag and bit count on ``TUSER``,
+                      random ``TVALID`` gaps, random upper ``TUSER`` bits on
+                      beats other than the last
+result sink           random ``TREADY`` with a stall probability per test
+====================  ========================================================
+
+Priors are written with random values in bits [7:6], and -31 is sometimes
+written as -32, so the model reads every prior through the same conversion
+as the block. A prior buffer is never written while a queued or running job
+uses it.
+
+Reference model
+---------------
+
+``chv_model`` decodes one job from the committed table, the job settings,
+the priors and the syndrome. It follows the steps of the specification
+section "Decoding" in table order: the check-node update of steps 1 to 6 with
+saturation and normalization, fast and exact parities, late flips,
+unsatisfied-touch bits, flip histories, U and X, the stop rule with the
+parity-only pass, the job-wide minimum and best hard decision. The
+backtracking search is modelled with its levels, candidate ranking by count,
+LFSR key and index, forcing, push, pop, budget and forced-path exclusion.
+
+``chv_code::check_pass`` reports the first fault of a table with its row and
+index in the order of the specification section "Check pass".
+
+Unit testbenches can call ``chv_model::check_update``, which performs one
+check-node update for one check from its posteriors, stored state,
+syndrome bit and normalization code, and returns the new posteriors, the new
+state and the fast parity.
+
+Scoreboard
+----------
+
+The scoreboard keeps the submitted jobs in submission order. A refused
+submit creates no entry, and every result packet must match the oldest
+entry. The checks below are made on every packet.
+
+=========================  ====================================================
+Check                      Rule
+=========================  ====================================================
+fields                     status, error code, correction bit, iterations,
+                           trials, best U, sweeps and every correction word
+                           equal to the model
+syndrome                   on success, H e equals the syndrome, computed from
+                           the table without the model
+framing                    ``TUSER`` equal to the header tag on every beat,
+                           beat 1 bits [63:24] zero, ``ceil(N/64)``
+                           correction beats, bits at or above N zero
+order                      one packet per job, in submission order, none
+                           after a refused submit
+cycle bound                the bound of the specification section "Cycle
+                           bound", from the latest of the submit, the last
+                           syndrome beat and the previous result's last beat,
+                           less the cycles with ``m_axis`` stalled
+counters                   ``PERF_SWEEPS`` equal to the sum of the jobs'
+                           sweeps, ``PERF_SLOTS`` at least sweeps times edges
+=========================  ====================================================
+
+The submit cycle is the cycle in which the later of the address and data
+handshakes of the ``JOB_SUBMIT`` write took place. The cycle bound uses the
+trial budget and trial iterations as written, also when the search is off.
+Jobs that are rejected with ``SYND_MISSING`` and jobs aborted while waiting
+are not held to the bound, because the bound gives no start for a job that
+waits for a syndrome that never comes.
+
+Port assertions
+---------------
+
+``chv_top_sva`` is bound to every instance of ``chv_top``. The assertions use
+only ``|->``, ``|=>``, ``$stable`` and ``disable iff``, and every failure is
+counted and reported by ``tb_top``.
+
+=====================  ========================================================
+Group                  Property
+=====================  ========================================================
+reset                  every ready and valid output and ``irq`` low at the
+                       edge after any cycle with ``rst_n`` low
+stability              on every channel of the three buses, valid held and
+                       payload stable until the transfer
+responses              an AXI4-Lite response only after an accepted request,
+                       an AXI4 write response only after ``WLAST`` with the
+                       burst's ID, read beats zero with ``SLVERR``, ``RLAST``
+                       on beat ``ARLEN+1``
+one burst              ``s_axi_awready`` low while a write burst is open
+result framing         no ``TLAST`` on header beat 0, ``TLAST`` on beat 1
+                       exactly when no correction follows, tag held through
+                       the packet, ``ceil(N/64)`` correction beats
+=====================  ========================================================
+
+The assertion file takes N from the ``CODE_N`` value at the last
+``CODE_COMMIT`` write it saw on the register port. A commit request that the
+block refuses therefore changes the length it expects, and tests must not
+issue a refused commit while results are pending.
+
+Tests
+-----
+
+Every test runs in both builds. The large build uses about half the jobs of
+the small build.
+
+======================  ======================================================
+Test                    Purpose
+======================  ======================================================
+``model_selftest``      model alone: check-pass faults on hand-made tables,
+                        normalization values, LFSR period 65535, the
+                        check-node update against an independent form, and
+                        decoding invariants on random codes (success implies
+                        H e = s, a zero syndrome with nonnegative priors ends
+                        in one sweep, trials within the budget)
+``smoke``               one small code, four jobs
+``zero_syndrome``       zero syndromes and nonnegative priors
+``saturated_erasures``  erased priors (0) next to saturated priors
+``backpressure``        ``m_axis`` stalled 80 % of the time while corrections
+                        are sent and the next job finishes
+``back_to_back``        jobs back to back on both prior buffers, with prior
+                        and syndrome loads overlapping decoding
+``layer_hazard``        one row per layer and adjacent rows sharing variables
+``late_flip_r1``        two-row table at iteration limit 1 where the sweep's
+                        only unsatisfied evidence is a late flip and the
+                        final hard decision satisfies the syndrome, which
+                        must end as success in one iteration
+``late_flip_r2``        two-row table where every check is satisfied at its
+                        update but a late flip breaks one, which must not end
+                        as success for that sweep
+``random_plain``        random codes and jobs, search off, random delays on
+                        every port
+``reset_traffic``       reset in mid-traffic, then accesses on every port
+                        from the first cycle after reset and jobs that must
+                        match the model
+``errors_basic``        register map, every commit fault, not committed,
+                        settings out of range, a submit into a full queue,
+                        short, long and miscounted syndrome packets, a stray
+                        tag, a packet for a younger job, an abort of a
+                        waiting job, unsupported bursts
+``window_r10``          a two-round bivariate-bicycle window, lane
+                        utilization target
+``cases_plain``         every job of a case file, search off, results file
+                        and failure-rate target
+``search_random``       random codes with the search on
+======================  ======================================================
+
+The two late-flip tests find their table by drawing random two-row tables
+with one check per row and asking the model for the wanted case, so the
+table is the smallest that the rules allow and the expected result comes
+from the model.
+
+``cases_plain`` and ``window_r10`` read ``dv/tests/cases/<case>/``, selected
+with ``+CASE=<case>`` and ``+LABELS=<label>,...``. ``+MAX_JOBS=<n>`` limits
+the jobs of each file. ``cases_plain`` writes
+``build/results/<case>_<label>_<build>.txt``, one line per job::
+
+   res <k> <status> <sweeps> <correction words>
+
+The status is the header code in decimal and the correction is given as
+``ceil(N/64)`` words of 16 hex digits, word w bit b being variable 64w+b.
+
+Targets
+-------
+
+The target tests print each measured figure and end with a list headed
+``TARGET MISSES``, or ``TARGET MISSES: none``. A missed target does not fail
+the test.
+
+=======================  =====================================================
+Target                   Measurement
+=======================  =====================================================
+lane utilization         ``PERF_SLOTS / (LANES * PERF_CYCLES)`` over the
+                         jobs of a bivariate-bicycle case of two rounds or
+                         more, at least 0.75
+cycle bound              every job within the bound
+failure-rate ratio       hardware over floating-point syndrome failure rate,
+                         at most 1.25, computed by ``dv/py/fp_rate.py`` from
+                         the jobs file and the results file
+=======================  =====================================================
+
+Note that ``PERF_SLOTS`` also counts rows issued after the end of a job's
+last sweep, before the decision stops the issue. The utilization measured
+from the counters is therefore slightly higher than the useful utilization.
+
+Coverage
+--------
+
+Covergroups are sampled with ``sample()`` functions and use plain crosses
+only. Each run also prints its own hit counts as ``cover`` lines, which are
+the record that the test reports use.
+
+=====================  ========================================================
+Cover point            Bins
+=====================  ========================================================
+job outcome            status crossed with error code
+iterations             0, 1, 2 to 3, 4 to 7, 8 to 15, 16 and more
+normalization          each of the four codes
+backpressure           a correction stalled by ``m_axis_tready``, crossed
+                       with status
+syndrome packet        paired, drained, missing, length, crossed with length
+                       in beats
+commit                 clean or each fault code
+=====================  ========================================================
+
+Interpretations
+---------------
+
+The model takes the readings below where the specification leaves room.
+
+* Within a row the check pass runs the fault checks in the order of the
+  fault table, each over the whole row, so a weight fault in descriptor 2 is
+  reported before a gap at descriptor 1.
+* ``ROW_OVERFLOW`` for too many slots is reported at the first descriptor at
+  which the running sum of weights exceeds ``LANES``.
+* The first cycle after reset is the cycle in which ``rst_n`` is first high,
+  which ends at the first edge that samples it high.
+* The checks per row (``CPW``) are 16 in the large build and 4 in the small
+  build. The shared header does not carry them, so the testbench sets them
+  itself.
