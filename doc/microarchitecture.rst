@@ -135,7 +135,8 @@ Signal              To                        Meaning
 ``os_valid``        vnu                       OS stage valid
 ==================  ========================  =====================================
 
-The parity-only pass issues rows 0 to W-1 with the parity flag. Its rows read
+The parity-only pass issues rows 0 to W-1 with the parity flag after the
+last sweep has drained, because its rows ignore pending bits. Its rows read
 h(v) through the normal path; nothing is written and no pending bit is set.
 
 Decoded row (from ``chv_code``, DE, comb.)
@@ -181,6 +182,23 @@ two-port memory of ``W_MAX`` rows read in DE and written in WB. Because a row
 can be read again before its previous write lands (W below 3, or a stalled
 RD row), ``chv_cnu`` forwards a WB write of the same row into the RD row's
 registers and replaces memory data read in the cycle of a same-row write.
+
+The row format below is also used by ``rd_snap_cs`` and ``wb_cs_old``, which
+``chv_bt`` stores without decoding. Lane j is below ``LANES`` and descriptor d
+below ``LANES/4``.
+
+================================  =====================
+Bits                              Field
+================================  =====================
+``[j]``                           R sign of lane j
+``[LANES+14d+3 : LANES+14d]``     pos of descriptor d
+``[LANES+14d+8 : LANES+14d+4]``   min2n of descriptor d
+``[LANES+14d+13 : LANES+14d+9]``  min1n of descriptor d
+================================  =====================
+
+Bits of inactive lanes and descriptors are don't-care. In the job's first
+sweep the row used in RD is all zeros, which decodes to R_old = 0 in every
+lane.
 
 Sweep summary (from ``chv_synd`` to ``chv_bt``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -265,3 +283,69 @@ Memories sit behind ``chv_ram_1p`` and ``chv_ram_2p``. Both have a read
 latency of one cycle and hold their read data while not read. The two-port
 wrapper gives undefined data for a read and write of one address in one
 cycle.
+
+Snapshots and search
+--------------------
+
+The snapshot memory is one ``chv_ram_1p`` of ``SNAPSHOTS * W_MAX`` rows in
+``chv_bt``. Slot s, row r is at address ``s * W_MAX + r`` and holds the
+check-state row and the ``LANES`` posteriors that a sweep read in RD for row r
+(``CS_ROW_W + 8 * LANES`` bits). Only the posteriors of first-occurrence lanes
+are used again.
+
+Capture
+~~~~~~~
+
+When the decision of sweep k selects a capture, every row of sweep k + 1
+writes its slot row in WB from ``wb_cs_old`` (``chv_cnu``, the check-state
+row used in RD, carried to WB) and ``wb_post_old`` (``chv_vnu``, the
+posteriors read in RD before any forcing, carried to WB). The first sweep of
+a trial whose base is the working state (the base sweep was the last sweep of
+the previous run) reads the working state and captures it in the same way.
+
+Restore
+~~~~~~~
+
+The first sweep of a trial whose base is in a slot reads the slot row in DE
+(address valid with ``de_row``) and drives ``rd_restore`` with
+``rd_snap_cs`` and ``rd_snap_post`` in RD. ``chv_cnu`` then takes R_old from
+``rd_snap_cs`` instead of the working memory. ``chv_vnu`` takes the
+posterior of every first-occurrence lane from ``rd_snap_post`` instead of the
+bank, and the pending check ignores those lanes. A sweep never captures and
+restores at once, so the single port is enough. Between trials the pipeline
+drains, so no pending bit is set when a restore sweep starts.
+
+Forcing
+~~~~~~~
+
+In a trial's first sweep, ``rd_force_en`` is high and ``force_var`` and
+``force_prior`` name the candidate and its prior, read through the prior port
+in the boundary slot. At the candidate's first-occurrence lane ``chv_vnu``
+replaces the base posterior P (restored or working) by ``sat8(P + f -
+force_prior)``, with f = 31 when P is negative and -31 otherwise. The
+captured value is the one before forcing.
+
+Candidates
+~~~~~~~~~~
+
+``chv_osc`` receives the offers of every sweep row in OS (``os_offer``,
+``os_offer_var``, ``os_offer_count`` from ``chv_vnu``; valid, first-row and
+last-row flags from ``chv_bt``, never for parity-only rows) and pulses
+``list_valid`` four cycles after a sweep's last row is in OS, with the
+ranked list of that sweep. ``chv_bt`` keeps a small queue of pending list
+saves in sweep order, so a decision that makes sweep k a base also stores
+sweep k's list when it arrives. ``seed_load`` loads the LFSR at job start.
+``forced_mask`` and ``forced_var`` hold the candidates forced on the current
+path and are stable during a sweep.
+
+Search controller
+~~~~~~~~~~~~~~~~~
+
+The level stack holds per level the base count, the list (up to 16
+variables), its length and the next candidate index. After plain BP fails
+with the search on, and after every trial that does not succeed, the
+controller works in the boundary slot: count the trial, push a level when the
+trial's best count is below the level's count and the next level is below the
+depth, pop every exhausted level, stop when level 0 is exhausted or the
+budget is spent, and otherwise read the next candidate's prior and start the
+trial. A pop takes one cycle per level.

@@ -24,21 +24,24 @@ module chv_cnu #(
     input wire [              LANES/4-1:0] de_desc_valid,
 
     // read
-    input  wire                        rd_valid,
-    input  wire [   $clog2(W_MAX)-1:0] rd_row,
-    input  wire                        rd_zero_r,
-    input  wire [         LANES/4-1:0] rd_desc_synd,
-    output wire [LANES*`CHV_MSG_W-1:0] rd_r_old,
+    input  wire                                                 rd_valid,
+    input  wire [                            $clog2(W_MAX)-1:0] rd_row,
+    input  wire                                                 rd_zero_r,
+    input  wire                                                 rd_restore,
+    input  wire [LANES+(LANES/4)*(2*`CHV_MAG_W+`CHV_POS_W)-1:0] rd_snap_cs,
+    input  wire [                                  LANES/4-1:0] rd_desc_synd,
+    output wire [                         LANES*`CHV_MSG_W-1:0] rd_r_old,
 
     // scan
     input wire                        sc_valid,
     input wire [LANES*`CHV_MSG_W-1:0] sc_msg,
 
     // write back
-    input  wire                        wb_valid,
-    input  wire [   $clog2(W_MAX)-1:0] wb_row,
-    input  wire                        wb_parity,
-    output wire [LANES*`CHV_MSG_W-1:0] wb_r_new
+    input  wire                                                 wb_valid,
+    input  wire [                            $clog2(W_MAX)-1:0] wb_row,
+    input  wire                                                 wb_parity,
+    output wire [                         LANES*`CHV_MSG_W-1:0] wb_r_new,
+    output wire [LANES+(LANES/4)*(2*`CHV_MAG_W+`CHV_POS_W)-1:0] wb_cs_old
 );
 
   `include "chv_params.vh"
@@ -132,7 +135,8 @@ module chv_cnu #(
   reg     [  LANES*POS_W-1:0] rd_lane_pos_reg;
   reg     [          CPW-1:0] rd_desc_valid_reg;
   reg                         rd_fwd_hit_reg;
-  reg     [  LANES*MSG_W-1:0] rd_fwd_r_reg;
+  reg     [     CS_ROW_W-1:0] rd_fwd_cs_reg;
+  reg     [     CS_ROW_W-1:0] rd_cs_used;
   wire                        rd_fwd_now;
   wire                        de_fwd_now;
   wire    [        LANES-1:0] rd_lane_head;
@@ -144,6 +148,7 @@ module chv_cnu #(
   reg     [ LANES*DESC_W-1:0] sc_lane_desc_reg;
   reg     [  LANES*POS_W-1:0] sc_lane_pos_reg;
   reg     [          CPW-1:0] sc_desc_synd_reg;
+  reg     [     CS_ROW_W-1:0] sc_cs_old_reg;
   wire    [ LANES*NODE_W-1:0] sc_leaf;
   reg     [ LANES*NODE_W-1:0] sc_scan;
   reg     [        LANES-1:0] sc_scan_head;
@@ -157,6 +162,7 @@ module chv_cnu #(
   reg     [CPW*CS_DESC_W-1:0] wb_desc_state_reg;
   reg     [        LANES-1:0] wb_lane_sign_reg;
   reg     [  LANES*MSG_W-1:0] wb_lane_r_reg;
+  reg     [     CS_ROW_W-1:0] wb_cs_old_reg;
 
   assign state_rd_en   = de_valid & pipe_adv_front;
   assign state_wr_en   = wb_valid & pipe_adv_back & ~wb_parity;
@@ -187,8 +193,8 @@ module chv_cnu #(
   end
 
   // A row can be read again before its previous write lands (short tables, stalled RD rows). The
-  // written r_new values replace the memory data, from a register for a write that met the read or
-  // came during a stall, and directly for a write in the cycle the row leaves RD.
+  // written row replaces the memory data, from a register for a write that met the read or came
+  // during a stall, and directly for a write in the cycle the row leaves RD.
   assign de_fwd_now = state_wr_en & (wb_row == de_row);
   assign rd_fwd_now = state_wr_en & (wb_row == rd_row);
 
@@ -204,7 +210,22 @@ module chv_cnu #(
 
   always @(posedge clk) begin
     if (pipe_adv_front ? de_fwd_now : rd_fwd_now) begin
-      rd_fwd_r_reg <= wb_r_new;
+      rd_fwd_cs_reg <= state_wr_data;
+    end
+  end
+
+  // check-state row of the RD row, an all-zero row decodes to r_old = 0 in every lane
+  always @* begin
+    if (rd_zero_r) begin
+      rd_cs_used = {CS_ROW_W{1'b0}};
+    end else if (rd_restore) begin
+      rd_cs_used = rd_snap_cs;
+    end else if (rd_fwd_now) begin
+      rd_cs_used = state_wr_data;
+    end else if (rd_fwd_hit_reg) begin
+      rd_cs_used = rd_fwd_cs_reg;
+    end else begin
+      rd_cs_used = state_rd_data;
     end
   end
 
@@ -213,18 +234,12 @@ module chv_cnu #(
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_rd_lane
       wire [   DESC_W-1:0] lane_desc;
       wire [CS_DESC_W-1:0] lane_state;
-      wire [    MSG_W-1:0] stored_r;
 
       assign lane_desc = rd_lane_desc_reg[lane*DESC_W+:DESC_W];
-      assign lane_state = state_rd_data[LANES+lane_desc*CS_DESC_W+:CS_DESC_W];
-      assign stored_r = check_message(
-          state_rd_data[lane], rd_lane_pos_reg[lane*POS_W+:POS_W], lane_state
+      assign lane_state = rd_cs_used[LANES+lane_desc*CS_DESC_W+:CS_DESC_W];
+      assign rd_r_old[lane*MSG_W+:MSG_W] = check_message(
+          rd_cs_used[lane], rd_lane_pos_reg[lane*POS_W+:POS_W], lane_state
       );
-
-      assign rd_r_old[lane*MSG_W+:MSG_W] = rd_zero_r ? {MSG_W{1'b0}} :
-                                           rd_fwd_now ? wb_r_new[lane*MSG_W+:MSG_W] :
-                                           rd_fwd_hit_reg ? rd_fwd_r_reg[lane*MSG_W+:MSG_W] :
-                                           stored_r;
     end
   endgenerate
 
@@ -260,6 +275,7 @@ module chv_cnu #(
       sc_lane_desc_reg <= rd_lane_desc_reg;
       sc_lane_pos_reg  <= rd_lane_pos_reg;
       sc_desc_synd_reg <= rd_desc_synd;
+      sc_cs_old_reg    <= rd_cs_used;
     end
   end
 
@@ -340,9 +356,11 @@ module chv_cnu #(
       wb_desc_state_reg <= sc_desc_state;
       wb_lane_sign_reg  <= sc_lane_sign;
       wb_lane_r_reg     <= sc_lane_r;
+      wb_cs_old_reg     <= sc_cs_old_reg;
     end
   end
 
-  assign wb_r_new = wb_lane_r_reg;
+  assign wb_r_new  = wb_lane_r_reg;
+  assign wb_cs_old = wb_cs_old_reg;
 
 endmodule

@@ -23,11 +23,17 @@ module chv_vnu #(
     rd_valid,
     rd_parity,
     rd_r_old,
+    rd_restore,
+    rd_snap_post,
+    rd_force_en,
+    force_var,
+    force_prior,
     sc_valid,
     sc_msg,
     wb_valid,
     wb_parity,
     wb_r_new,
+    wb_post_old,
     pa_valid,
     pa_hd_new,
     pa_prev_hd,
@@ -67,6 +73,9 @@ module chv_vnu #(
   localparam signed [Q_W-1:0] Q_MSG_MIN = -`CHV_MSG_MAX;
   localparam signed [SUM_W-1:0] SUM_POST_MAX = `CHV_POST_MAX;
   localparam signed [SUM_W-1:0] SUM_POST_MIN = -`CHV_POST_MAX;
+  localparam signed [Q_W-1:0] Q_FORCE_STEP = `CHV_MSG_MAX;
+  localparam [PRIOR_W-1:0] PRIOR_LOW = {1'b1, {(PRIOR_W - 1) {1'b0}}};
+  localparam [PRIOR_W-1:0] PRIOR_MIN = {1'b1, {(PRIOR_W - 2) {1'b0}}, 1'b1};
   localparam [LANES-1:0] LANE_ONE = {{(LANES - 1) {1'b0}}, 1'b1};
 
   input wire clk;
@@ -84,11 +93,17 @@ module chv_vnu #(
   input wire rd_valid;
   input wire rd_parity;
   input wire [LANES*MSG_W-1:0] rd_r_old;
+  input wire rd_restore;
+  input wire [LANES*POST_W-1:0] rd_snap_post;
+  input wire rd_force_en;
+  input wire [VAR_W-1:0] force_var;
+  input wire [PRIOR_W-1:0] force_prior;
   input wire sc_valid;
   output wire [LANES*MSG_W-1:0] sc_msg;
   input wire wb_valid;
   input wire wb_parity;
   input wire [LANES*MSG_W-1:0] wb_r_new;
+  output wire [LANES*POST_W-1:0] wb_post_old;
   input wire pa_valid;
   output wire [LANES-1:0] pa_hd_new;
   output wire [LANES-1:0] pa_prev_hd;
@@ -130,10 +145,12 @@ module chv_vnu #(
   reg  [           LANES-1:0] rd_lane_last_reg;
   reg  [    LANES*DESC_W-1:0] rd_lane_desc_reg;
   reg  [           LANES-1:0] rd_bank_active_reg;
+  reg  [           LANES-1:0] rd_bank_first_reg;
   reg  [    LANES*BROW_W-1:0] rd_bank_row_reg;
 
   // SC stage registers
   reg  [     LANES*MSG_W-1:0] sc_msg_reg;
+  reg  [    LANES*POST_W-1:0] sc_post_old_reg;
   reg  [       LANES*Q_W-1:0] sc_q_reg;
   reg  [           LANES-1:0] sc_hd_old_reg;
   reg  [           LANES-1:0] sc_prev_hd_reg;
@@ -147,6 +164,7 @@ module chv_vnu #(
 
   // WB stage registers
   reg  [       LANES*Q_W-1:0] wb_q_reg;
+  reg  [    LANES*POST_W-1:0] wb_post_old_reg;
   reg  [           LANES-1:0] wb_hd_old_reg;
   reg  [           LANES-1:0] wb_prev_hd_reg;
   reg  [     LANES*VAR_W-1:0] wb_lane_var_reg;
@@ -193,6 +211,7 @@ module chv_vnu #(
   wire [  LANES*ROW_BITS-1:0] de_lane_row;
   wire [    LANES*BROW_W-1:0] de_bank_row;
   wire [           LANES-1:0] de_bank_active;
+  wire [           LANES-1:0] de_bank_first;
   wire [LANES*(POST_W+1)-1:0] rd_bank_data;
   wire [LANES*(POST_W+1)-1:0] rd_lane_data;
   wire [LANES*(POST_W+1)-1:0] wb_lane_data;
@@ -203,6 +222,7 @@ module chv_vnu #(
   wire [   LANES*OFFER_W-1:0] os_lane_offer;
 
   // per-lane results
+  wire [    LANES*POST_W-1:0] rd_post_base;
   wire [       LANES*Q_W-1:0] rd_q;
   wire [     LANES*MSG_W-1:0] rd_msg;
   wire [           LANES-1:0] rd_hd_old;
@@ -214,8 +234,12 @@ module chv_vnu #(
   wire [           LANES-1:0] rd_bank_pending;
   wire [           LANES-1:0] rd_bank_bypass;
   wire [           LANES-1:0] rd_bank_hazard;
+  wire [           LANES-1:0] rd_bank_restored;
   wire [     LANES*GROUP-1:0] bank_corr;
   wire [          HIST_W-1:0] window_mask;
+  wire [         PRIOR_W-1:0] force_prior_limited;
+  wire [             Q_W-1:0] force_up;
+  wire [             Q_W-1:0] force_down;
 
   genvar lane;
   genvar bank;
@@ -262,6 +286,15 @@ module chv_vnu #(
       .data_out(de_bank_row)
   );
 
+  chv_vnu_xbar #(
+      .PORTS(LANES),
+      .WIDTH(1)
+  ) u_de_first_xbar (
+      .sel     (de_bank_sel),
+      .data_in (de_lane_first),
+      .data_out(de_bank_first)
+  );
+
   always @(posedge clk) begin
     if (rd_load) begin
       rd_lane_var_reg    <= de_lane_var;
@@ -270,6 +303,7 @@ module chv_vnu #(
       rd_lane_last_reg   <= de_lane_last;
       rd_lane_desc_reg   <= de_lane_desc;
       rd_bank_active_reg <= de_bank_active;
+      rd_bank_first_reg  <= de_bank_first;
       rd_bank_row_reg    <= de_bank_row;
     end
   end
@@ -286,19 +320,43 @@ module chv_vnu #(
       .data_out(rd_lane_data)
   );
 
+  // forcing steps for a negative and for a non-negative base, prior -32 taken as -31
+  assign force_prior_limited = (force_prior == PRIOR_LOW) ? PRIOR_MIN : force_prior;
+  assign force_up = Q_FORCE_STEP - $signed(
+      {{(Q_W - PRIOR_W) {force_prior_limited[PRIOR_W-1]}}, force_prior_limited}
+  );
+  assign force_down = -Q_FORCE_STEP - $signed(
+      {{(Q_W - PRIOR_W) {force_prior_limited[PRIOR_W-1]}}, force_prior_limited}
+  );
+
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_rd_lane
+      wire                     first;
+      wire                     restored;
+      wire                     forced;
       wire        [POST_W-1:0] post;
       wire        [ MSG_W-1:0] r_old;
+      wire signed [   Q_W-1:0] r_wide;
+      wire signed [   Q_W-1:0] r_up;
+      wire signed [   Q_W-1:0] r_down;
       wire signed [   Q_W-1:0] q;
 
-      assign post = rd_lane_data[lane*(POST_W+1)+:POST_W];
+      assign first = rd_lane_active_reg[lane] & rd_lane_first_reg[lane];
+      assign restored = rd_restore & first;
+      assign forced = rd_force_en & first & (rd_lane_var_reg[lane*VAR_W+:VAR_W] == force_var);
+
+      assign post = restored ? rd_snap_post[lane*POST_W+:POST_W] :
+          rd_lane_data[lane*(POST_W+1)+:POST_W];
+      assign rd_post_base[lane*POST_W+:POST_W] = post;
+
+      // The forcing step has the opposite sign to the base and is at most 62, so the forced
+      // posterior never saturates. The step is taken off r_old outside the posterior loop, which
+      // then only gains a select on the base sign.
       assign r_old = rd_r_old[lane*MSG_W+:MSG_W];
-      assign q = $signed(
-          {post[POST_W-1], post}
-      ) - $signed(
-          {{(Q_W - MSG_W) {r_old[MSG_W-1]}}, r_old}
-      );
+      assign r_wide = $signed({{(Q_W - MSG_W) {r_old[MSG_W-1]}}, r_old});
+      assign r_up = forced ? r_wide - $signed(force_up) : r_wide;
+      assign r_down = forced ? r_wide - $signed(force_down) : r_wide;
+      assign q = $signed({post[POST_W-1], post}) - (post[POST_W-1] ? r_up : r_down);
 
       assign rd_q[lane*Q_W+:Q_W] = q;
       assign rd_msg[lane*MSG_W+:MSG_W] = (q > Q_MSG_MAX) ? Q_MSG_MAX[MSG_W-1:0] :
@@ -311,6 +369,7 @@ module chv_vnu #(
   always @(posedge clk) begin
     if (sc_load) begin
       sc_msg_reg         <= rd_msg;
+      sc_post_old_reg    <= rd_post_base;
       sc_q_reg           <= rd_q;
       sc_hd_old_reg      <= rd_hd_old;
       sc_prev_hd_reg     <= rd_prev_hd;
@@ -329,6 +388,7 @@ module chv_vnu #(
   always @(posedge clk) begin
     if (wb_load) begin
       wb_q_reg           <= sc_q_reg;
+      wb_post_old_reg    <= sc_post_old_reg;
       wb_hd_old_reg      <= sc_hd_old_reg;
       wb_prev_hd_reg     <= sc_prev_hd_reg;
       wb_lane_var_reg    <= sc_lane_var_reg;
@@ -340,6 +400,8 @@ module chv_vnu #(
       wb_bank_row_reg    <= sc_bank_row_reg;
     end
   end
+
+  assign wb_post_old = wb_post_old_reg;
 
   // WB: new posterior, hard decision and late flip
   generate
@@ -497,8 +559,9 @@ module chv_vnu #(
         bypass_hd ? wb_post[POST_W-1] : stored_hd, bypass ? wb_post : stored_post
       };
       assign rd_bank_bypass[bank] = bypass & pipe_adv_back;
-      assign rd_bank_hazard[bank] = rd_bank_active_reg[bank] & rd_bank_pending[bank] &
-          ~rd_bank_bypass[bank];
+      assign rd_bank_restored[bank] = rd_restore & rd_bank_first_reg[bank];
+      assign rd_bank_hazard[bank] = rd_bank_active_reg[bank] & ~rd_bank_restored[bank] &
+          rd_bank_pending[bank] & ~rd_bank_bypass[bank];
 
       // no os bypass: the next reader of a variable reaches os at least two cycles after its writer
       assign {os_desc, os_flip, os_late, os_last, os_first} =

@@ -16,20 +16,25 @@ module chv_cnu_sva #(
 
     input logic [                LANES-1:0] de_lane_valid,
     input logic [LANES*$clog2(LANES/4)-1:0] de_lane_desc,
+    input logic [     LANES*`CHV_POS_W-1:0] de_lane_pos,
     input logic [              LANES/4-1:0] de_desc_valid,
 
-    input logic                        rd_valid,
-    input logic [   $clog2(W_MAX)-1:0] rd_row,
-    input logic                        rd_zero_r,
-    input logic [LANES*`CHV_MSG_W-1:0] rd_r_old,
+    input logic                                                 rd_valid,
+    input logic [                            $clog2(W_MAX)-1:0] rd_row,
+    input logic                                                 rd_zero_r,
+    input logic                                                 rd_restore,
+    input logic [LANES+(LANES/4)*(2*`CHV_MAG_W+`CHV_POS_W)-1:0] rd_snap_cs,
+    input logic [LANES+(LANES/4)*(2*`CHV_MAG_W+`CHV_POS_W)-1:0] rd_cs_used,
+    input logic [                         LANES*`CHV_MSG_W-1:0] rd_r_old,
 
     input logic                        sc_valid,
     input logic [LANES*`CHV_MSG_W-1:0] sc_msg,
 
-    input logic                        wb_valid,
-    input logic [   $clog2(W_MAX)-1:0] wb_row,
-    input logic                        wb_parity,
-    input logic [LANES*`CHV_MSG_W-1:0] wb_r_new,
+    input logic                                                 wb_valid,
+    input logic [                            $clog2(W_MAX)-1:0] wb_row,
+    input logic                                                 wb_parity,
+    input logic [                         LANES*`CHV_MSG_W-1:0] wb_r_new,
+    input logic [LANES+(LANES/4)*(2*`CHV_MAG_W+`CHV_POS_W)-1:0] wb_cs_old,
 
     input logic                                                 state_wr_en,
     input logic [LANES+(LANES/4)*(2*`CHV_MAG_W+`CHV_POS_W)-1:0] state_wr_data
@@ -50,6 +55,7 @@ module chv_cnu_sva #(
   // own copy of the lane maps, staged as the pipeline advances
   logic [       LANES-1:0] rd_lane_valid;
   logic [LANES*DESC_W-1:0] rd_lane_desc;
+  logic [ LANES*POS_W-1:0] rd_lane_pos;
   logic [         CPW-1:0] rd_desc_valid;
   logic [       LANES-1:0] sc_lane_valid;
   logic [LANES*DESC_W-1:0] sc_lane_desc;
@@ -63,6 +69,7 @@ module chv_cnu_sva #(
     if (pipe_adv_front) begin
       rd_lane_valid <= de_lane_valid;
       rd_lane_desc  <= de_lane_desc;
+      rd_lane_pos   <= de_lane_pos;
       rd_desc_valid <= de_desc_valid;
     end
     if (pipe_adv_back) begin
@@ -144,6 +151,50 @@ module chv_cnu_sva #(
     end
   end
 
+  // restored r_old decoded from the snapshot row
+  logic [LANES*MSG_W-1:0] snap_r_old;
+  logic                   r_old_restored;
+
+  always_comb begin
+    r_old_restored = 1'b1;
+    for (int i = 0; i < LANES; i++) begin
+      logic [DESC_W-1:0] desc;
+      logic [MAG_W-1:0] magnitude;
+      logic [CS_DESC_W-1:0] field;
+
+      desc = rd_lane_desc[i*DESC_W+:DESC_W];
+      field = rd_snap_cs[LANES+desc*CS_DESC_W+:CS_DESC_W];
+      magnitude = (rd_lane_pos[i*POS_W+:POS_W] == field[CS_POS_LSB+:POS_W]) ?
+          field[CS_MIN2_LSB+:MAG_W] : field[CS_MIN1_LSB+:MAG_W];
+      snap_r_old[i*MSG_W+:MSG_W] = rd_snap_cs[i] ? -{1'b0, magnitude} : {1'b0, magnitude};
+      if (rd_lane_valid[i] && (rd_r_old[i*MSG_W+:MSG_W] !== snap_r_old[i*MSG_W+:MSG_W])) begin
+        r_old_restored = 1'b0;
+      end
+    end
+  end
+
+  // check-state row used in RD, carried to WB
+  logic [CS_ROW_W-1:0] sc_cs_used;
+  logic [CS_ROW_W-1:0] wb_cs_used;
+  logic                sc_restore;
+  logic                wb_restore;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sc_restore <= 1'b0;
+      wb_restore <= 1'b0;
+    end else begin
+      if (rd_valid && pipe_adv_front) begin
+        sc_cs_used <= rd_cs_used;
+        sc_restore <= rd_restore;
+      end
+      if (sc_valid && pipe_adv_back) begin
+        wb_cs_used <= sc_cs_used;
+        wb_restore <= sc_restore;
+      end
+    end
+  end
+
   no_write_on_parity :
   assert property (@(posedge clk) disable iff (!rst_n) wb_valid && wb_parity |-> !state_wr_en);
 
@@ -165,12 +216,30 @@ module chv_cnu_sva #(
 
   r_old_is_last_r_new :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_valid && pipe_adv_front && !rd_zero_r && !sc_same_row && shadow_known[rd_row]
-      |-> r_old_match);
+      rd_valid && pipe_adv_front && !rd_zero_r && !rd_restore && !sc_same_row &&
+      shadow_known[rd_row] |-> r_old_match);
+
+  r_old_from_snapshot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_valid && pipe_adv_front && rd_restore && !rd_zero_r |-> r_old_restored);
+
+  row_used_is_snapshot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_valid && rd_restore && !rd_zero_r |-> rd_cs_used == rd_snap_cs);
+
+  cs_old_carried_to_wb :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_valid |-> wb_cs_old == wb_cs_used);
+
+  no_restore_on_parity :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_valid && wb_parity |-> !wb_restore);
 
   same_row_forward_cover :
   cover property (@(posedge clk) disable iff (!rst_n)
       rd_valid && pipe_adv_front && !rd_zero_r && state_wr_en && (wb_row == rd_row));
+
+  restore_cover :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rd_valid && pipe_adv_front && rd_restore && !rd_zero_r);
 
 endmodule
 
@@ -188,10 +257,14 @@ bind chv_cnu chv_cnu_sva #(
     .pipe_adv_back (pipe_adv_back),
     .de_lane_valid (de_lane_valid),
     .de_lane_desc  (de_lane_desc),
+    .de_lane_pos   (de_lane_pos),
     .de_desc_valid (de_desc_valid),
     .rd_valid      (rd_valid),
     .rd_row        (rd_row),
     .rd_zero_r     (rd_zero_r),
+    .rd_restore    (rd_restore),
+    .rd_snap_cs    (rd_snap_cs),
+    .rd_cs_used    (rd_cs_used),
     .rd_r_old      (rd_r_old),
     .sc_valid      (sc_valid),
     .sc_msg        (sc_msg),
@@ -199,6 +272,7 @@ bind chv_cnu chv_cnu_sva #(
     .wb_row        (wb_row),
     .wb_parity     (wb_parity),
     .wb_r_new      (wb_r_new),
+    .wb_cs_old     (wb_cs_old),
     .state_wr_en   (state_wr_en),
     .state_wr_data (state_wr_data)
 );

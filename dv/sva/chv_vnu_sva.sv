@@ -1,3 +1,5 @@
+`include "chv_defs.vh"
+
 module chv_vnu_sva #(
     parameter N_MAX = 4096,
     parameter LANES = 64
@@ -9,8 +11,18 @@ module chv_vnu_sva #(
     input                           rd_stall,
     input                           rd_valid,
     input                           rd_parity,
+    input                           rd_restore,
+    input [  LANES*`CHV_POST_W-1:0] rd_snap_post,
+    input                           rd_force_en,
+    input [      $clog2(N_MAX)-1:0] force_var,
+    input [       `CHV_PRIOR_W-1:0] force_prior,
+    input [   LANES*`CHV_MSG_W-1:0] rd_r_old,
+    input [  LANES*`CHV_POST_W-1:0] rd_post_base,
+    input [     LANES*`CHV_Q_W-1:0] rd_q,
+    input                           sc_valid,
     input                           wb_valid,
     input                           wb_parity,
+    input [  LANES*`CHV_POST_W-1:0] wb_post_old,
     input                           os_valid,
     input                           init_wr_en,
     input [$clog2(N_MAX/LANES)-1:0] init_wr_row,
@@ -19,12 +31,16 @@ module chv_vnu_sva #(
     input [              LANES-1:0] os_offer,
     input [LANES*$clog2(N_MAX)-1:0] rd_lane_var,
     input [              LANES-1:0] rd_lane_active,
+    input [              LANES-1:0] rd_lane_first,
     input [LANES*$clog2(N_MAX)-1:0] wb_lane_var,
     input [              LANES-1:0] wb_lane_active
 );
 
   localparam VAR_W = $clog2(N_MAX);
   localparam BANK_W = $clog2(LANES);
+  localparam POST_W = `CHV_POST_W;
+  localparam MSG_W = `CHV_MSG_W;
+  localparam Q_W = `CHV_Q_W;
 
   // pending bits rebuilt from the lane registers, independent of the design's own flops
   logic [N_MAX-1:0] shadow_pending;
@@ -60,10 +76,11 @@ module chv_vnu_sva #(
       end
     end
 
+    // restored lanes take their posterior from the snapshot and never wait
     for (int lane = 0; lane < LANES; lane++) begin
       if (rd_lane_active[lane]) begin
         rd_hazard = rd_hazard | (shadow_pending[rd_lane_var[lane*VAR_W+:VAR_W]] &
-            ~wb_writes[rd_lane_var[lane*VAR_W+:VAR_W]]);
+            ~wb_writes[rd_lane_var[lane*VAR_W+:VAR_W]] & ~(rd_restore & rd_lane_first[lane]));
         rd_bank_clash = rd_bank_clash | rd_banks[rd_lane_var[lane*VAR_W+:BANK_W]];
         rd_banks[rd_lane_var[lane*VAR_W+:BANK_W]] = 1'b1;
       end
@@ -90,6 +107,97 @@ module chv_vnu_sva #(
       end
     end
   end
+
+  // Q from the base posterior by the forcing rule, with sat8 kept
+  logic q_ok;
+  logic snapshot_ok;
+
+  always_comb begin
+    q_ok = 1'b1;
+    snapshot_ok = 1'b1;
+    for (int lane = 0; lane < LANES; lane++) begin
+      int   base;
+      int   prior;
+      int   post;
+      int   expected;
+      logic first;
+
+      first = rd_lane_active[lane] & rd_lane_first[lane];
+      base  = $signed(rd_post_base[lane*POST_W+:POST_W]);
+      post  = base;
+      if (rd_force_en && first && (rd_lane_var[lane*VAR_W+:VAR_W] == force_var)) begin
+        prior = $signed(force_prior);
+        if (prior == -32) prior = -31;
+        post = base + ((base < 0) ? 31 : -31) - prior;
+        post = (post > 127) ? 127 : (post < -127) ? -127 : post;
+      end
+      expected = post - $signed(rd_r_old[lane*MSG_W+:MSG_W]);
+      if (rd_lane_active[lane] && ($signed(rd_q[lane*Q_W+:Q_W]) != expected)) begin
+        q_ok = 1'b0;
+      end
+      if (rd_restore && first && ((rd_post_base[lane*POST_W+:POST_W] !==
+                                   rd_snap_post[lane*POST_W+:POST_W]) ||
+                                  ($signed(
+              rd_snap_post[lane*POST_W+:POST_W]
+          ) == -128))) begin
+        snapshot_ok = 1'b0;
+      end
+    end
+  end
+
+  // base posteriors as read in RD, carried to WB
+  logic [LANES*POST_W-1:0] sc_post_base;
+  logic [LANES*POST_W-1:0] wb_post_base;
+  logic                    post_old_ok;
+
+  always_ff @(posedge clk) begin
+    if (pipe_adv_front && rd_valid) begin
+      sc_post_base <= rd_post_base;
+    end
+    if (pipe_adv_back && sc_valid) begin
+      wb_post_base <= sc_post_base;
+    end
+  end
+
+  always_comb begin
+    post_old_ok = 1'b1;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (wb_lane_active[lane] &&
+          (wb_post_old[lane*POST_W+:POST_W] !== wb_post_base[lane*POST_W+:POST_W])) begin
+        post_old_ok = 1'b0;
+      end
+    end
+  end
+
+  property restore_not_on_parity_p;
+    @(posedge clk) disable iff (!rst_n) rd_valid && rd_restore |-> !rd_parity;
+  endproperty
+  restore_not_on_parity_a :
+  assert property (restore_not_on_parity_p);
+
+  property force_not_on_parity_p;
+    @(posedge clk) disable iff (!rst_n) rd_valid && rd_force_en |-> !rd_parity;
+  endproperty
+  force_not_on_parity_a :
+  assert property (force_not_on_parity_p);
+
+  property restored_from_snapshot_p;
+    @(posedge clk) disable iff (!rst_n) rd_valid && rd_restore |-> snapshot_ok;
+  endproperty
+  restored_from_snapshot_a :
+  assert property (restored_from_snapshot_p);
+
+  property q_follows_forcing_p;
+    @(posedge clk) disable iff (!rst_n) rd_valid && !rd_parity |-> q_ok;
+  endproperty
+  q_follows_forcing_a :
+  assert property (q_follows_forcing_p);
+
+  property post_old_carried_p;
+    @(posedge clk) disable iff (!rst_n) wb_valid |-> post_old_ok;
+  endproperty
+  post_old_carried_a :
+  assert property (post_old_carried_p);
 
   // pending-bit protocol
   property wb_writes_pending_p;
@@ -151,6 +259,12 @@ module chv_vnu_sva #(
   stall_cover :
   cover property (@(posedge clk) disable iff (!rst_n) rd_stall);
 
+  restore_cover :
+  cover property (@(posedge clk) disable iff (!rst_n) rd_advance && rd_restore);
+
+  force_cover :
+  cover property (@(posedge clk) disable iff (!rst_n) rd_advance && rd_force_en);
+
   bypass_cover :
   cover property (@(posedge clk) disable iff (!rst_n) rd_advance && wb_write && (|wb_writes));
 
@@ -167,8 +281,18 @@ bind chv_vnu chv_vnu_sva #(
     .rd_stall      (rd_stall),
     .rd_valid      (rd_valid),
     .rd_parity     (rd_parity),
+    .rd_restore    (rd_restore),
+    .rd_snap_post  (rd_snap_post),
+    .rd_force_en   (rd_force_en),
+    .force_var     (force_var),
+    .force_prior   (force_prior),
+    .rd_r_old      (rd_r_old),
+    .rd_post_base  (rd_post_base),
+    .rd_q          (rd_q),
+    .sc_valid      (sc_valid),
     .wb_valid      (wb_valid),
     .wb_parity     (wb_parity),
+    .wb_post_old   (wb_post_old),
     .os_valid      (os_valid),
     .init_wr_en    (init_wr_en),
     .init_wr_row   (init_wr_row),
@@ -177,6 +301,7 @@ bind chv_vnu chv_vnu_sva #(
     .os_offer      (os_offer),
     .rd_lane_var   (rd_lane_var_reg),
     .rd_lane_active(rd_lane_active_reg),
+    .rd_lane_first (rd_lane_first_reg),
     .wb_lane_var   (wb_lane_var_reg),
     .wb_lane_active(wb_lane_active_reg)
 );

@@ -97,6 +97,8 @@ module tb_cnu;
       .rd_valid      (rd_valid),
       .rd_row        (rd_row),
       .rd_zero_r     (rd_zero_r),
+      .rd_restore    (1'b0),
+      .rd_snap_cs    ('0),
       .rd_desc_synd  (rd_desc_synd),
       .rd_r_old      (rd_r_old),
       .sc_valid      (sc_valid),
@@ -104,7 +106,8 @@ module tb_cnu;
       .wb_valid      (wb_valid),
       .wb_row        (wb_row),
       .wb_parity     (wb_parity),
-      .wb_r_new      (wb_r_new)
+      .wb_r_new      (wb_r_new),
+      .wb_cs_old     ()
   );
 
   // reference state

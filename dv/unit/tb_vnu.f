@@ -1,1 +1,2 @@
 dv/unit/tb_vnu.sv
+dv/sva/chv_vnu_sva.sv
