@@ -300,7 +300,8 @@ s_axi write and read rules
 
 The port takes one write burst at a time: ``s_axi_awready`` stays low from
 an accepted address until the write response has been accepted. Bursts must
-be INCR with ``AWSIZE`` 3 (8 bytes). The address is aligned down to 8 bytes
+be INCR with ``AWSIZE`` 3 (8 bytes). A burst ends at ``WLAST``, and
+``AWLEN`` is not checked against it. The address is aligned down to 8 bytes
 and increments by 8 per beat. Byte strobes apply per byte. A slot index is
 updated in the bytes strobed. Writing a nonzero value into the bits of a slot
 index at or above bit ``log2(N_MAX)``, or of a check index at or above bit
@@ -309,7 +310,8 @@ reports.
 
 Each beat is judged alone. A beat is written only if its address lies in the
 table or in a prior buffer, outside the reserved bytes, and the target is
-free. The table is not free while any job is queued or running or while a
+free. A beat with no strobe set counts as written. Only bit 0 of the
+layer-end byte is kept. The table is not free while any job is queued or running or while a
 check pass runs. A prior buffer is not free while a queued or running job
 uses it. The write response is ``OKAY`` when every beat of the burst was
 written, and ``SLVERR`` otherwise. A burst that is not INCR or whose size is
@@ -379,8 +381,10 @@ A syndrome packet must have exactly ``ceil(M/64)`` beats with ``TLAST`` on the
 last and a bit count equal to M. A packet whose ``TLAST`` comes early, whose
 beat ``ceil(M/64)`` has no ``TLAST``, or whose bit count differs rejects its
 job with ``SYND_LENGTH`` (``0x03``). The rest of a long packet is drained to
-``TLAST``. Tail beats of a packet cut by a reset arrive as a new packet and
-are paired or drained by their tag like any other.
+``TLAST``. The job is rejected at the beat where the fault is known, and
+its buffer is freed at ``TLAST``. Tail beats of a packet cut by a reset
+arrive as a new packet and are paired or drained by their tag like any
+other.
 
 When ``SYND_TIMEOUT`` is nonzero, the oldest waiting job is rejected with
 ``SYND_TIMEOUT`` (``0x05``) once it has been the oldest waiting job for
@@ -451,7 +455,8 @@ syndrome, or the maximum iterations when plain BP did not. ``sweeps`` counts
 every sweep whose boundary decision was made, including the sweep whose
 exact path found an earlier sweep satisfying, and excludes the parity-only
 pass. For a rejected job, and for a job aborted before decoding, iterations,
-trials, best U and sweeps are zero.
+trials, best U and sweeps are zero. A job aborted while decoding reports the plain-BP sweeps
+decided so far as iterations, and its best U and sweeps so far.
 
 Decoding
 --------
@@ -652,12 +657,24 @@ table write while a job is queued or running,    beat not written, SLVERR
 or while a check pass runs
 prior write to a buffer that a queued or         beat not written, SLVERR
 running job uses
-commit request while a job is queued or          refused, see `Loading the
-running or a pass runs                           code`_
+commit request while a job is queued or          refused
+running or a pass runs
 submit and a table write in the same cycle       the submit is performed first,
                                                  so the write is refused
 submit and a commit request in the same cycle    cannot happen, s_axil takes
                                                  one write at a time
+commit request and an accepted table write in    the write lands first and the
+the same cycle                                   check pass reads the new table
+ABORT write in the cycle a job starts            the abort reaches the started
+                                                 job
+abort at the boundary that would start the       the job ends aborted, the pass
+parity-only pass                                 does not run
+abort of a queued job and its packet's first     the packet is taken and
+beat in the same cycle                           drained, not counted as stray
+syndrome timeout and the waiting job's first     the packet is taken, no
+beat in the same cycle                           timeout
+an interrupt event and a write-one-to-clear of   the bit stays set
+the same bit in the same cycle
 submit into a full queue                         refused, no result
 abort write and the job's own completion         abort of a finished job has
                                                  no effect, see `Abort`_

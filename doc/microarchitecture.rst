@@ -266,18 +266,19 @@ row's ``de_slots`` in the cycle a sweep row leaves DE (zero otherwise).
 Memories
 --------
 
-================  ==========================================  ======  ==========
-Memory            Organization (large build)                  Ports   Unit
-================  ==========================================  ======  ==========
-edge table        320 rows: 64 slots x 13 bits, 16 descriptors  1P      chv_code
-                  x 19 bits, layer end
-occurrence flags  320 rows x 128 bits                          1P      chv_code
-priors            2 x 64 rows x 384 bits                       1P      chv_code
-check state       320 rows x 288 bits                          2P      chv_cnu
-per-variable      64 banks x 64 rows x 19 bits, flops          --      chv_vnu
-syndromes         2 x 2048 bits, flops                         --      chv_synd
-hard decisions    2 x 4096 bits, flops                         --      chv_vnu
-================  ==========================================  ======  ==========
+================  ============================================  ======  ==========
+Memory            Organization (large build)                    Ports   Unit
+================  ============================================  ======  ==========
+edge table        320 rows of 64 slot indices, 16 descriptors   1P      chv_code
+                  and the layer end
+occurrence flags  320 rows of per-slot flags and check starts   1P      chv_code
+priors            2 x 64 rows x 384 bits                        1P      chv_code
+check state       320 rows x 288 bits                           2P      chv_cnu
+snapshots         4 x 320 rows x 800 bits                       1P      chv_bt
+per-variable      64 banks x 64 rows x 19 bits, flops           --      chv_vnu
+syndromes         2 x 2048 bits, flops                          --      chv_synd
+hard decisions    2 x 4096 bits, flops                          --      chv_vnu
+================  ============================================  ======  ==========
 
 Memories sit behind ``chv_ram_1p`` and ``chv_ram_2p``. Both have a read
 latency of one cycle and hold their read data while not read. The two-port
