@@ -6,7 +6,8 @@ BIG_CPW = 16
 SMALL_LANES = 16
 SMALL_CPW = 4
 MAX_WEIGHT = 16
-SUBS_PER_ROW = 8
+
+LEFT, RIGHT, MEASURE = 0, 1, 2
 
 
 class Packing:
@@ -18,9 +19,10 @@ class Packing:
     job files and reference results serves both.
     """
 
-    def __init__(self, hw_index, big_rows):
+    def __init__(self, hw_index, big_rows, num_vars):
         self.hw_index = hw_index
         self.big_rows = big_rows
+        self.num_vars = num_vars
 
     def rows(self, lanes):
         if lanes == BIG_LANES:
@@ -30,246 +32,305 @@ class Packing:
         raise ValueError(lanes)
 
 
-class IndexedSet:
-    def __init__(self):
-        self.items = []
-        self.where = {}
-
-    def add(self, item):
-        if item not in self.where:
-            self.where[item] = len(self.items)
-            self.items.append(item)
-
-    def discard(self, item):
-        index = self.where.pop(item, None)
-        if index is None:
-            return
-        last = self.items.pop()
-        if index < len(self.items):
-            self.items[index] = last
-            self.where[last] = index
+def two_adic(value):
+    power = 1
+    while value % (2 * power) == 0:
+        power *= 2
+    return power
 
 
-class Annealer:
-    def __init__(self, checks, num_vars, num_rows, seed, adjacency_weight):
-        self.checks = checks
-        self.num_vars = num_vars
-        self.num_rows = num_rows
-        self.rng = random.Random(seed)
-        self.adjacency_weight = adjacency_weight
-        self.occurrences = [[] for _ in range(num_vars)]
-        for c, cols in enumerate(checks):
-            for v in cols:
-                self.occurrences[v].append(c)
+class GroupWindow:
+    """Window of a two-block group code, cut into cosets of the Sylow 2-subgroup K.
 
-        self.hw = list(range(num_vars))
-        self.rng.shuffle(self.hw)
-        self.big_count = [[0] * BIG_LANES for _ in range(num_rows)]
-        self.small_count = [[0] * SMALL_LANES for _ in range(num_rows * SUBS_PER_ROW)]
-        self.present = [[0] * num_vars for _ in range(num_rows)]
-        self.sub_edges = [0] * (num_rows * SUBS_PER_ROW)
-        self.sub_checks = [0] * (num_rows * SUBS_PER_ROW)
-        self.row_edges = [0] * num_rows
-        self.row_checks = [0] * num_rows
-        self.place = [None] * len(checks)
-        self.members = [set() for _ in range(num_rows * SUBS_PER_ROW)]
-        self.hot = IndexedSet()
-        self.conflicts = 0
-        self.adjacency = 0
-
-        order = list(range(len(checks)))
-        self.rng.shuffle(order)
-        row, sub = 0, 0
-        for c in order:
-            while not self.fits(c, row, sub):
-                sub += 1
-                if sub == SUBS_PER_ROW:
-                    row, sub = row + 1, 0
-                if row == num_rows:
-                    raise OverflowError("rows exhausted")
-            self.add(c, row, sub)
-
-    def fits(self, c, row, sub, leaving=None):
-        slot = row * SUBS_PER_ROW + sub
-        sub_edges, sub_checks = self.sub_edges[slot], self.sub_checks[slot]
-        row_edges, row_checks = self.row_edges[row], self.row_checks[row]
-        for other in (c, leaving):
-            if other is None or self.place[other] is None:
-                continue
-            other_row, other_sub = self.place[other]
-            weight = len(self.checks[other])
-            if other_row == row:
-                row_edges -= weight
-                row_checks -= 1
-                if other_sub == sub:
-                    sub_edges -= weight
-                    sub_checks -= 1
-        weight = len(self.checks[c])
-        return (sub_edges + weight <= SMALL_LANES and sub_checks < SMALL_CPW
-                and row_edges + weight <= BIG_LANES and row_checks < BIG_CPW)
-
-    def bump(self, key, table, index, step):
-        before = table[index]
-        table[index] = before + step
-        if step > 0:
-            if before == 1:
-                self.hot.add((key, index))
-            return 1 if before >= 1 else 0
-        if before == 2:
-            self.hot.discard((key, index))
-        return -1 if before >= 2 else 0
-
-    def touch(self, row, v, step):
-        before = self.present[row][v]
-        self.present[row][v] = before + step
-        if (step > 0 and before == 0) or (step < 0 and before == 1):
-            shared = (self.present[row - 1][v] > 0) + (self.present[(row + 1) % self.num_rows][v] > 0)
-            return shared if step > 0 else -shared
-        return 0
-
-    def add(self, c, row, sub, step=1):
-        slot = row * SUBS_PER_ROW + sub
-        weight = len(self.checks[c])
-        conflicts, shared = 0, 0
-        for v in self.checks[c]:
-            bank = self.hw[v]
-            conflicts += self.bump(-1 - row, self.big_count[row], bank % BIG_LANES, step)
-            conflicts += self.bump(slot, self.small_count[slot], bank % SMALL_LANES, step)
-            shared += self.touch(row, v, step)
-        self.sub_edges[slot] += step * weight
-        self.sub_checks[slot] += step
-        self.row_edges[row] += step * weight
-        self.row_checks[row] += step
-        if step > 0:
-            self.place[c] = (row, sub)
-            self.members[slot].add(c)
-        else:
-            self.place[c] = None
-            self.members[slot].discard(c)
-        self.conflicts += conflicts
-        self.adjacency += shared
-        return conflicts + self.adjacency_weight * shared
-
-    def remove(self, c):
-        row, sub = self.place[c]
-        return self.add(c, row, sub, -1)
-
-    def swap_vars(self, u, w):
-        delta = 0
-        for v, new in ((u, self.hw[w]), (w, self.hw[u])):
-            old = self.hw[v]
-            for c in self.occurrences[v]:
-                row, sub = self.place[c]
-                slot = row * SUBS_PER_ROW + sub
-                delta += self.bump(-1 - row, self.big_count[row], old % BIG_LANES, -1)
-                delta += self.bump(-1 - row, self.big_count[row], new % BIG_LANES, 1)
-                delta += self.bump(slot, self.small_count[slot], old % SMALL_LANES, -1)
-                delta += self.bump(slot, self.small_count[slot], new % SMALL_LANES, 1)
-        self.hw[u], self.hw[w] = self.hw[w], self.hw[u]
-        self.conflicts += delta
-        return delta
-
-    def pick_culprit(self):
-        key, bank = self.rng.choice(self.hot.items)
-        if key < 0:
-            row = -1 - key
-            slots = range(row * SUBS_PER_ROW, (row + 1) * SUBS_PER_ROW)
-            lanes = BIG_LANES
-        else:
-            slots = [key]
-            lanes = SMALL_LANES
-        found = [(v, c) for slot in slots for c in self.members[slot]
-                 for v in self.checks[c] if self.hw[v] % lanes == bank]
-        return self.rng.choice(found)
-
-    def run(self, iterations, start_temperature=0.6, end_temperature=0.1):
-        rng = self.rng
-        num_checks = len(self.checks)
-        best = None
-        ratio = end_temperature / start_temperature
-        for step in range(iterations):
-            temperature = start_temperature * ratio ** (step / iterations)
-            choice = rng.random()
-            culprit = self.pick_culprit() if self.hot.items and rng.random() < 0.8 else None
-            if choice < 0.5:
-                u = culprit[0] if culprit else rng.randrange(self.num_vars)
-                w = rng.randrange(self.num_vars)
-                if u == w:
-                    continue
-                delta = self.swap_vars(u, w)
-                undo = (self.swap_vars, (u, w))
-            elif choice < 0.8:
-                c1 = culprit[1] if culprit else rng.randrange(num_checks)
-                c2 = rng.randrange(num_checks)
-                p1, p2 = self.place[c1], self.place[c2]
-                if p1 == p2 or not self.fits(c1, *p2, leaving=c2) or not self.fits(c2, *p1, leaving=c1):
-                    continue
-                delta = self.remove(c1) + self.remove(c2) + self.add(c1, *p2) + self.add(c2, *p1)
-                undo = (self.swap_checks_back, (c1, c2, p1, p2))
-            else:
-                c = culprit[1] if culprit else rng.randrange(num_checks)
-                target = (rng.randrange(self.num_rows), rng.randrange(SUBS_PER_ROW))
-                origin = self.place[c]
-                if target == origin or not self.fits(c, *target):
-                    continue
-                delta = self.remove(c) + self.add(c, *target)
-                undo = (self.move_back, (c, origin))
-            if delta > 0 and rng.random() >= math.exp(-delta / temperature):
-                undo[0](*undo[1])
-                continue
-            if self.conflicts == 0 and (best is None or self.adjacency < best[0]):
-                best = (self.adjacency, list(self.hw), list(self.place))
-                if self.adjacency == 0:
-                    break
-        return best
-
-    def swap_checks_back(self, c1, c2, p1, p2):
-        self.remove(c1)
-        self.remove(c2)
-        self.add(c1, *p1)
-        self.add(c2, *p2)
-
-    def move_back(self, c, origin):
-        self.remove(c)
-        self.add(c, *origin)
-
-
-def pack(window, seed, iterations=100000, adjacency_weight=0.05, start_fill=0.8, max_extra_rows=24):
-    """Find a renumbering and rows with no bank conflict at 64 and at 16 lanes.
-
-    Simulated annealing over the hardware index of every variable and the
-    place of every check (row and 16-lane sub-row), starting from the rows
-    that hold the edges at a fill of start_fill and adding a row whenever a run ends with
-    conflicts left. Moves mostly start from a variable in conflict. A small
-    cost on variables shared by neighbouring rows, wrap included, orders the
-    rows against hazard stalls.
+    Checks and qubits are indexed by G = Z_l x Z_m, and check g of round t
+    touches left qubits g - a and right qubits g - b for fixed offset sets.
+    G is the direct product of K and an odd part Q, so g splits into a
+    position in K and a coset in Q. The checks of one coset (a row coset)
+    touch whole cosets of the columns (blocks). A block has one colour, and
+    its variable at position p goes to bank colour + (64 / len(K)) * code(p),
+    so a row whose blocks have distinct colours has no 64-lane bank conflict.
     """
-    checks, num_vars = window.checks, window.num_vars
-    for c in checks:
-        if len(c) > MAX_WEIGHT:
-            raise ValueError("check weight above 16")
-    edges = sum(len(c) for c in checks)
-    first = math.ceil(edges / (BIG_LANES * start_fill))
-    for num_rows in range(first, first + max_extra_rows + 1):
-        try:
-            annealer = Annealer(checks, num_vars, num_rows, seed + num_rows, adjacency_weight)
-        except OverflowError:
+
+    def __init__(self, window):
+        code = window.code
+        l, m = code.group_shape
+        size = l * m
+        if code.hz.shape != (size, 2 * size):
+            raise ValueError(f"{code.name} is not a two-block group code")
+        self.window = window
+        self.shape = (l, m)
+        self.k_shape = (two_adic(l), two_adic(m))
+        self.k_size = self.k_shape[0] * self.k_shape[1]
+        self.q_shape = (l // self.k_shape[0], m // self.k_shape[1])
+        self.checks_per_round = size
+        self.left_offsets = self.offsets(code.hz[0, :size])
+        self.right_offsets = self.offsets(code.hz[0, size:])
+        if BIG_LANES % self.k_size or self.k_size < 2:
+            raise ValueError(f"{code.name}: Sylow 2-subgroup of order {self.k_size}")
+        for offsets in (self.left_offsets, self.right_offsets):
+            if len({self.coset(s) for s in offsets}) != len(offsets):
+                raise ValueError(f"{code.name}: checks of one coset would share a qubit")
+
+        self.element_of = {}
+        for g1 in range(l):
+            for g2 in range(m):
+                self.element_of[(self.position((g1, g2)), self.coset((g1, g2)))] = (g1, g2)
+
+        self.blocks = {}
+        self.check_vars = []
+        for t in range(window.rounds):
+            for g1 in range(l):
+                for g2 in range(m):
+                    self.check_vars.append(self.touched(t, (g1, g2)))
+        for c, touched in enumerate(self.check_vars):
+            if sorted(v for v, _, _ in touched) != window.checks[c]:
+                raise ValueError(f"{code.name}: check {c} is not a translate of check 0")
+
+        self.cosets = [(t, (q1, q2)) for t in range(window.rounds)
+                       for q1 in range(self.q_shape[0]) for q2 in range(self.q_shape[1])]
+        self.coset_checks = {}
+        self.coset_blocks = {}
+        for t, q in self.cosets:
+            members = []
+            for a in range(self.k_shape[0]):
+                for b in range(self.k_shape[1]):
+                    g = self.element_of[((a, b), q)]
+                    members.append(t * size + g[0] * m + g[1])
+            self.coset_checks[(t, q)] = members
+            self.coset_blocks[(t, q)] = {block for c in members for _, block, _ in self.check_vars[c]}
+
+    def offsets(self, row):
+        l, m = self.shape
+        found = []
+        for column in row.nonzero()[0]:
+            h1, h2 = divmod(int(column), m)
+            found.append(((-h1) % l, (-h2) % m))
+        return found
+
+    def position(self, g):
+        return (g[0] % self.k_shape[0], g[1] % self.k_shape[1])
+
+    def coset(self, g):
+        return (g[0] % self.q_shape[0], g[1] % self.q_shape[1])
+
+    def block(self, t, kind, g):
+        key = (t, kind, self.coset(g))
+        if key not in self.blocks:
+            self.blocks[key] = len(self.blocks)
+        return self.blocks[key]
+
+    def touched(self, t, g):
+        l, m = self.shape
+        size = l * m
+        base = t * self.window.block
+        found = []
+        for kind, offsets in ((LEFT, self.left_offsets), (RIGHT, self.right_offsets)):
+            for s in offsets:
+                h = ((g[0] - s[0]) % l, (g[1] - s[1]) % m)
+                found.append((base + kind * size + h[0] * m + h[1], self.block(t, kind, h), self.position(h)))
+        found.append((base + 2 * size + g[0] * m + g[1], self.block(t, MEASURE, g), self.position(g)))
+        if t > 0:
+            found.append((base - size + g[0] * m + g[1], self.block(t - 1, MEASURE, g), self.position(g)))
+        return found
+
+    def disjoint(self, first, second):
+        blocks = set()
+        for coset in first:
+            blocks |= self.coset_blocks[coset]
+        return not any(self.coset_blocks[coset] & blocks for coset in second)
+
+    def weight(self, coset):
+        return sum(len(self.check_vars[c]) for c in self.coset_checks[coset])
+
+
+def hamiltonian_cycle(count, adjacent, rng, budget):
+    """Depth-first search for a cycle through all rows, fewest onward choices first."""
+    if count == 1:
+        return [0]
+    neighbours = [[j for j in range(count) if j != i and adjacent[i][j]] for i in range(count)]
+    path = [0]
+    used = [False] * count
+    used[0] = True
+    steps = [0]
+
+    def extend():
+        steps[0] += 1
+        if steps[0] > budget:
+            return False
+        last = path[-1]
+        if len(path) == count:
+            return adjacent[last][0]
+        choices = [j for j in neighbours[last] if not used[j]]
+        rng.shuffle(choices)
+        choices.sort(key=lambda j: sum(not used[k] for k in neighbours[j]))
+        for j in choices:
+            used[j] = True
+            path.append(j)
+            if extend():
+                return True
+            path.pop()
+            used[j] = False
+        return False
+
+    return list(path) if extend() else None
+
+
+def greedy_order(count, adjacent):
+    order = [0]
+    left = set(range(1, count))
+    while left:
+        follow = [j for j in sorted(left) if adjacent[order[-1]][j]]
+        pick = follow[0] if follow else min(left)
+        order.append(pick)
+        left.discard(pick)
+    return order
+
+
+def cosets_per_row(group):
+    widest = max(group.weight(coset) for coset in group.cosets)
+    return max(1, min(BIG_LANES // widest, BIG_CPW // group.k_size))
+
+
+def arrange(group, rng, per_row, attempts=200, budget=20000):
+    """Group row cosets into 64-lane rows and order them so neighbours, wrap included, are disjoint."""
+    best = None
+    for _ in range(attempts):
+        pool = list(group.cosets)
+        rng.shuffle(pool)
+        rows = []
+        while pool:
+            row = [pool.pop()]
+            for coset in list(pool):
+                if len(row) == per_row:
+                    break
+                if group.disjoint(row, [coset]):
+                    row.append(coset)
+                    pool.remove(coset)
+            rows.append(row)
+        if len(rows) > math.ceil(len(group.cosets) / per_row):
             continue
-        best = annealer.run(iterations)
+        adjacent = [[group.disjoint(a, b) for b in rows] for a in rows]
+        cycle = hamiltonian_cycle(len(rows), adjacent, rng, budget)
+        if cycle is not None:
+            return [rows[i] for i in cycle]
+        order = greedy_order(len(rows), adjacent)
+        stalls = sum(not adjacent[order[i]][order[(i + 1) % len(order)]] for i in range(len(order)))
+        if best is None or stalls < best[0]:
+            best = (stalls, [rows[i] for i in order])
+    if best is None:
+        raise RuntimeError("no grouping of row cosets at the minimum row count")
+    return best[1]
+
+
+def colour_blocks(num_blocks, colours, capacity, row_blocks, rng, iterations=50000):
+    """Tabu search for block colours with no repeat inside a row and at most capacity blocks a colour."""
+    neighbours = [set() for _ in range(num_blocks)]
+    for blocks in row_blocks:
+        for b in blocks:
+            neighbours[b] |= set(blocks) - {b}
+    neighbours = [sorted(n) for n in neighbours]
+    slots = [c for c in range(colours) for _ in range(capacity)]
+    rng.shuffle(slots)
+    colour = slots[:num_blocks]
+    used = [colour.count(c) for c in range(colours)]
+    clash = [[0] * colours for _ in range(num_blocks)]
+    for b in range(num_blocks):
+        for x in neighbours[b]:
+            clash[b][colour[x]] += 1
+    conflicts = sum(clash[b][colour[b]] for b in range(num_blocks)) // 2
+    tabu = {}
+
+    for step in range(iterations):
+        if conflicts == 0:
+            return colour
+        best = None
+        for b in range(num_blocks):
+            own = clash[b][colour[b]]
+            if not own:
+                continue
+            for c in range(colours):
+                if c == colour[b] or used[c] >= capacity:
+                    continue
+                delta = clash[b][c] - own
+                if tabu.get((b, c), -1) >= step and conflicts + delta > 0:
+                    continue
+                key = (delta, rng.random())
+                if best is None or key < best[0]:
+                    best = (key, b, c)
         if best is None:
             continue
-        _, hw, place = best
-        big_rows = []
-        for row in range(num_rows):
-            subs = []
-            for sub in range(SUBS_PER_ROW):
-                members = [c for c in range(len(checks)) if place[c] == (row, sub)]
-                if members:
-                    subs.append(members)
-            if subs:
-                big_rows.append(subs)
-        return Packing(hw, big_rows)
-    raise RuntimeError("no conflict-free packing found")
+        (delta, _), b, c = best
+        old = colour[b]
+        tabu[(b, old)] = step + 7 + rng.randrange(10) + conflicts // 2
+        colour[b] = c
+        used[old] -= 1
+        used[c] += 1
+        for x in neighbours[b]:
+            clash[x][old] -= 1
+            clash[x][c] += 1
+        conflicts += delta
+    return colour if conflicts == 0 else None
+
+
+def hardware_index(group, colour, capacity):
+    """Bank of a variable is colour + colours * (its position in K), then rows of 64 upwards."""
+    colours = BIG_LANES // group.k_size
+    k2 = group.k_shape[1]
+    by_bank = {}
+    for touched in group.check_vars:
+        for v, block, p in touched:
+            by_bank.setdefault(colour[block] + colours * (p[0] * k2 + p[1]), set()).add(v)
+    hw = [None] * group.window.num_vars
+    for bank, variables in by_bank.items():
+        if len(variables) > capacity:
+            raise RuntimeError(f"bank {bank} holds {len(variables)} variables")
+        for j, v in enumerate(sorted(variables)):
+            hw[v] = bank + BIG_LANES * j
+    return hw
+
+
+def sub_rows(group, row):
+    """Pairs of checks whose 16-lane banks differ by construction.
+
+    With 16 colours (K of order 4) the 16-lane bank is the colour, so a check
+    of one coset pairs with a check of the other. With 8 colours (K of order
+    8) the 16-lane bank is the colour and the parity of the second position
+    coordinate, so checks one step apart in that coordinate pair up.
+    """
+    k1, k2 = group.k_shape
+    if len(row) == 2 and group.k_size == 4:
+        return [list(pair) for pair in zip(group.coset_checks[row[0]], group.coset_checks[row[1]])]
+    if len(row) == 1 and group.k_size == 8 and k2 == 2:
+        checks = group.coset_checks[row[0]]
+        return [[checks[a * k2], checks[a * k2 + 1]] for a in range(k1)]
+    return [[c] for coset in row for c in group.coset_checks[coset]]
+
+
+def pack(window, seed, tries=4):
+    """Rows of K cosets in a stall-free cyclic order, then block colours that fit both lane counts.
+
+    The renumbered index space is padded to whole rows of 64 banks, so N can
+    exceed the window's own variable count. Variables above the window's
+    count appear in no slot and keep their prior.
+    """
+    if max(len(c) for c in window.checks) > MAX_WEIGHT:
+        raise ValueError("check weight above 16")
+    group = GroupWindow(window)
+    if group.k_size not in (4, 8):
+        raise ValueError(f"no 16-lane pairing for K of order {group.k_size}")
+    colours = BIG_LANES // group.k_size
+    rng = random.Random(seed)
+    least = math.ceil(len(group.blocks) / colours)
+    for per_row in range(cosets_per_row(group), 0, -1):
+        for capacity in (least, least + 1):
+            for _ in range(tries):
+                rows = arrange(group, rng, per_row)
+                row_blocks = [sorted({b for coset in row for b in group.coset_blocks[coset]}) for row in rows]
+                colour = colour_blocks(len(group.blocks), colours, capacity, row_blocks, rng)
+                if colour is not None:
+                    hw = hardware_index(group, colour, capacity)
+                    return Packing(hw, [sub_rows(group, row) for row in rows], BIG_LANES * capacity)
+    raise RuntimeError("no block colouring without a 64-lane bank conflict")
 
 
 def order_subrows(packing, checks):
@@ -303,3 +364,19 @@ def dependent_pairs(var_lists):
         if set(var_lists[r]) & set(var_lists[(r + 1) % len(var_lists)]):
             count += 1
     return count
+
+
+def sweep_utilization(edges, lanes, rows, pairs):
+    """Lane utilization per iteration: one cycle per row, per stall and per sweep boundary."""
+    return edges / (lanes * (rows + pairs + 1))
+
+
+def minimum_rows(weights, lanes, cpw):
+    """Lower bound on W from the slot count and from the most checks that fit one row."""
+    most, used = 0, 0
+    for weight in sorted(weights):
+        if most == cpw or used + weight > lanes:
+            break
+        most += 1
+        used += weight
+    return max(math.ceil(sum(weights) / lanes), math.ceil(len(weights) / most))
