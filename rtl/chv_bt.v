@@ -58,6 +58,8 @@ module chv_bt #(
     output wire [  $clog2(W_MAX)-1:0] rd_row,
     output wire                       rd_zero_r,
     output wire                       rd_parity,
+    output wire                       rd_restore,
+    output wire                       rd_force_en,
     output wire                       sc_valid,
     output wire                       wb_valid,
     output wire [  $clog2(W_MAX)-1:0] wb_row,
@@ -66,6 +68,28 @@ module chv_bt #(
     output wire                       pa_parity,
     output wire                       pa_last_row,
     output wire                       os_valid,
+    output wire                       os_sweep_valid,
+    output wire                       os_first_row,
+    output wire                       os_last_row,
+
+    // snapshots and forcing
+    output wire [LANES+(LANES/4)*(2*`CHV_MAG_W+`CHV_POS_W)-1:0] rd_snap_cs,
+    output wire [                        LANES*`CHV_POST_W-1:0] rd_snap_post,
+    input  wire [LANES+(LANES/4)*(2*`CHV_MAG_W+`CHV_POS_W)-1:0] wb_cs_old,
+    input  wire [                        LANES*`CHV_POST_W-1:0] wb_post_old,
+    output wire [                            $clog2(N_MAX)-1:0] force_var,
+    output wire [                             `CHV_PRIOR_W-1:0] force_prior,
+    input  wire [                       LANES*`CHV_PRIOR_W-1:0] prior_rd_data,
+
+    // candidates
+    output wire                                seed_load,
+    output wire [             `CHV_LFSR_W-1:0] seed,
+    output wire [                `CHV_K_W-1:0] job_k,
+    output wire [               SNAPSHOTS-1:0] forced_mask,
+    output wire [ SNAPSHOTS*$clog2(N_MAX)-1:0] forced_var,
+    input  wire                                list_valid,
+    input  wire [                `CHV_K_W-1:0] list_count,
+    input  wire [`CHV_K_MAX*$clog2(N_MAX)-1:0] list_var,
 
     // sweep summary
     input wire                sum_valid,
@@ -106,18 +130,30 @@ module chv_bt #(
   localparam SLOTS_W = $clog2(LANES + 1);
   localparam INIT_W = BROW_W + 1;
   localparam MIN_W = `CHV_U_W + 1;
+  localparam PRIOR_W = `CHV_PRIOR_W;
+  localparam SAVES = 4;
+  localparam SAVES_W = $clog2(SAVES + 1);
+  localparam [PRIOR_W-1:0] PRIOR_LOW = {1'b1, {(PRIOR_W - 1) {1'b0}}};
+  localparam [PRIOR_W-1:0] PRIOR_MIN = {1'b1, {(PRIOR_W - 2) {1'b0}}, 1'b1};
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_INIT = 3'd1;
   localparam [2:0] ST_RUN = 3'd2;
   localparam [2:0] ST_RESULT = 3'd3;
   localparam [2:0] ST_SEND = 3'd4;
+  localparam [2:0] ST_SEARCH = 3'd5;
+  localparam [2:0] ST_PRIOR = 3'd6;
+  localparam [2:0] ST_LAUNCH = 3'd7;
 
   reg  [              2:0] state_reg;
 
   // job settings
   reg  [   `CHV_TAG_W-1:0] tag_reg;
-  reg  [  `CHV_ITER_W-1:0] max_iter_reg;
+  reg  [  `CHV_ITER_W-1:0] trial_iter_reg;
+  reg  [ `CHV_DEPTH_W-1:0] depth_reg;
+  reg  [     `CHV_K_W-1:0] k_reg;
+  reg  [`CHV_BUDGET_W-1:0] budget_reg;
+  reg                      search_on_reg;
   reg  [              1:0] norm_reg;
   reg  [              3:0] window_reg;
   reg                      prior_buf_reg;
@@ -132,9 +168,33 @@ module chv_bt #(
   reg  [  `CHV_ITER_W-1:0] iter_reg;
   reg  [`CHV_SWEEPS_W-1:0] sweeps_reg;
   reg  [        MIN_W-1:0] min_u_reg;
+  reg                      last_late_reg;
   reg                      pass_reg;
   reg                      abort_pending_reg;
   reg                      release_reg;
+
+  // current run, plain BP or one trial
+  reg                      run_plain_reg;
+  reg  [  `CHV_ITER_W-1:0] run_sweep_reg;
+  reg  [  `CHV_ITER_W-1:0] run_limit_reg;
+  reg                      run_restore_reg;
+  reg                      run_force_reg;
+  reg  [       SNAP_W-1:0] run_level_reg;
+  reg  [       SNAP_W-1:0] save_level_reg;
+  reg                      save_room_reg;
+  reg  [        MIN_W-1:0] trial_min_reg;
+  reg                      trial_best_reg;
+  reg                      base_last_reg;
+  reg  [        VAR_W-1:0] cand_reg;
+  reg  [      PRIOR_W-1:0] force_prior_reg;
+
+  // capture of the sweep after a base sweep
+  reg                      capture_reg;
+  reg  [       SNAP_W-1:0] capture_slot_reg;
+
+  // list saves owed, one entry per decided sweep, oldest in bit 0
+  reg  [        SAVES-1:0] save_bits_reg;
+  reg  [      SAVES_W-1:0] save_count_reg;
 
   // result
   reg  [`CHV_STATUS_W-1:0] res_status_reg;
@@ -143,16 +203,10 @@ module chv_bt #(
   reg  [  `CHV_ITER_W-1:0] res_iters_reg;
   reg  [     `CHV_U_W-1:0] res_best_u_reg;
 
-  // search settings, read once the search controller is added
-  wire                     unused_search;
-
-  assign unused_search = ^{jobq_head_trial_iter, jobq_head_depth, jobq_head_k,
-      jobq_head_budget, jobq_head_seed};
-
   // job start
-  wire                  head_ready;
-  wire                  start_decode;
-  wire [`CHV_ERR_W-1:0] start_err;
+  wire                     head_ready;
+  wire                     start_decode;
+  wire [   `CHV_ERR_W-1:0] start_err;
 
   assign head_ready = (jobq_head_err != `CHV_ERR_NONE) | jobq_head_aborted |
       (head_synd_err != `CHV_ERR_NONE) | head_synd_ready;
@@ -160,61 +214,99 @@ module chv_bt #(
   assign start_err = (jobq_head_err != `CHV_ERR_NONE) ? jobq_head_err : head_synd_err;
   assign start_decode = (start_err == `CHV_ERR_NONE) & ~jobq_head_aborted;
 
-  // initialization
+  // initialization and the prior read of a forced candidate
   wire [INIT_W-1:0] init_rows;
+  wire              init_read;
   wire              init_last;
   wire              abort_now;
 
   assign init_rows = code_n[N_W-1:BANK_W] + {{(INIT_W - 1) {1'b0}}, |code_n[BANK_W-1:0]};
-  assign prior_rd_en = (state_reg == ST_INIT) & ~abort_run;
-  assign prior_rd_row = init_row_reg[BROW_W-1:0];
-  assign init_last = prior_rd_en & (init_row_reg == init_rows - 1'b1);
+  assign init_read = (state_reg == ST_INIT) & ~abort_run;
+  assign prior_rd_en = init_read | (state_reg == ST_PRIOR);
+  assign prior_rd_row = (state_reg == ST_PRIOR) ? cand_reg[VAR_W-1:BANK_W] :
+      init_row_reg[BROW_W-1:0];
+  assign init_last = init_read & (init_row_reg == init_rows - 1'b1);
   assign init_wr_en = init_wr_en_reg;
   assign init_wr_row = init_wr_row_reg;
   assign abort_now = abort_pending_reg | abort_run;
 
   // sweep decision
   wire                   running;
+  wire                   searching;
   wire                   sweep_sum;
   wire                   pass_sum;
   wire                   unsat_zero;
   wire                   exact_zero;
+  wire                   late_seen;
   wire [      MIN_W-1:0] sweep_u;
+  wire                   job_first_sweep;
   wire                   last_sweep;
   wire                   exact_hit;
   wire                   fast_hit;
   wire                   new_min;
-  wire                   need_pass;
+  wire                   new_trial_min;
+  wire                   base_sweep;
+  wire                   capture_now;
   wire                   sweep_success;
   wire                   sweep_end;
+  wire                   run_over;
+  wire                   plain_over;
+  wire                   search_begin;
+  wire                   trial_end;
   wire                   pass_success;
   wire                   decide_go;
+  wire                   pass_start;
   wire                   job_end;
   wire                   job_success;
   wire [      MIN_W-1:0] min_u_next;
+  wire [      MIN_W-1:0] trial_min_next;
   wire [`CHV_ITER_W-1:0] end_iters;
 
+  // search controller
+  wire                   trial_go;
+  wire [      VAR_W-1:0] trial_var;
+  wire [     SNAP_W-1:0] search_level;
+  wire [   `CHV_U_W-1:0] search_level_u;
+  wire                   search_over;
+  wire                   search_pass;
+  wire                   saves_done;
+  wire                   save_en;
+
   assign running = (state_reg == ST_RUN);
+  assign searching = (state_reg == ST_SEARCH);
   assign sweep_sum = running & sum_valid & ~pass_reg;
   assign pass_sum = running & sum_valid & pass_reg;
   assign unsat_zero = (sum_unsat == {`CHV_U_W{1'b0}}) & (sum_late == {`CHV_U_W{1'b0}});
   assign exact_zero = (sum_exact == {`CHV_U_W{1'b0}});
+  assign late_seen = (sum_late != {`CHV_U_W{1'b0}});
   assign sweep_u = {1'b0, sum_unsat} + {1'b0, sum_late};
-  assign last_sweep = (iter_reg + 1'b1 == max_iter_reg);
+  assign job_first_sweep = run_plain_reg & (iter_reg == {`CHV_ITER_W{1'b0}});
+  assign last_sweep = (run_sweep_reg + 1'b1 == run_limit_reg);
 
-  assign exact_hit = (iter_reg != {`CHV_ITER_W{1'b0}}) & exact_zero;
+  assign exact_hit = ~job_first_sweep & exact_zero;
   assign fast_hit = ~exact_hit & unsat_zero;
-  assign new_min = ~exact_hit & ~fast_hit & (sweep_u < min_u_reg);
   assign sweep_success = exact_hit | fast_hit;
-  assign need_pass = ~sweep_success & last_sweep & (sum_late != {`CHV_U_W{1'b0}});
+  assign new_min = ~sweep_success & (sweep_u < min_u_reg);
+  assign new_trial_min = ~sweep_success & ~run_plain_reg & (sweep_u < trial_min_reg);
+  assign base_sweep = search_on_reg & (run_plain_reg ? new_min : (new_trial_min & save_room_reg));
   assign sweep_end = sweep_success | abort_now | last_sweep;
   assign pass_success = exact_zero;
 
   assign decide_go = sweep_sum & ~sweep_end;
-  assign job_end = (sweep_sum & sweep_end & ~(need_pass & ~abort_now)) | pass_sum;
+  assign capture_now = base_sweep & decide_go;
+  assign run_over = sweep_sum & ~sweep_success & ~abort_now & last_sweep;
+  assign plain_over = run_over & run_plain_reg & ~search_on_reg;
+  assign search_begin = run_over & run_plain_reg & search_on_reg;
+  assign trial_end = run_over & ~run_plain_reg;
+  assign search_pass = searching & search_over & last_late_reg;
+  assign pass_start = (plain_over & late_seen) | search_pass;
+
+  assign job_end = (sweep_sum & (sweep_success | abort_now)) | (plain_over & ~late_seen) |
+      pass_sum | (searching & (abort_now | (search_over & ~last_late_reg)));
   assign job_success = (sweep_sum & sweep_success) | (pass_sum & pass_success);
   assign min_u_next = (sweep_sum & new_min) ? sweep_u : min_u_reg;
-  assign end_iters = (sweep_sum & exact_hit) ? iter_reg : sweep_sum ? iter_reg + 1'b1 : iter_reg;
+  assign trial_min_next = new_trial_min ? sweep_u : trial_min_reg;
+  assign end_iters = (sweep_sum & run_plain_reg & ~exact_hit) ? iter_reg + 1'b1 : iter_reg;
 
   assign copy_last = sweep_sum;
   assign copy_best_post = sweep_sum & (fast_hit | new_min);
@@ -222,13 +314,12 @@ module chv_bt #(
 
   // row pipeline
   wire sweep_start;
-  wire pass_start;
   wire drop;
   wire is_parity;
   wire de_parity;
+  wire de_restore;
 
-  assign sweep_start = init_last;
-  assign pass_start = sweep_sum & need_pass & ~abort_now;
+  assign sweep_start = init_last | (state_reg == ST_LAUNCH);
   assign drop = job_end | ((state_reg == ST_INIT) & abort_run);
 
   chv_bt_pipe #(
@@ -239,7 +330,10 @@ module chv_bt #(
       .rst_n         (rst_n),
       .code_w        (code_w),
       .sweep_start   (sweep_start),
-      .sweep_limit   (max_iter_reg),
+      .sweep_limit   (run_limit_reg),
+      .run_zero_r    (run_plain_reg),
+      .run_restore   (run_restore_reg),
+      .run_force     (run_force_reg),
       .pass_start    (pass_start),
       .decide_go     (decide_go),
       .decide_any    (sum_valid),
@@ -253,10 +347,13 @@ module chv_bt #(
       .de_valid      (de_valid),
       .de_row        (de_row),
       .de_parity     (de_parity),
+      .de_restore    (de_restore),
       .rd_valid      (rd_valid),
       .rd_row        (rd_row),
       .rd_zero_r     (rd_zero_r),
       .rd_parity     (rd_parity),
+      .rd_restore    (rd_restore),
+      .rd_force_en   (rd_force_en),
       .sc_valid      (sc_valid),
       .wb_valid      (wb_valid),
       .wb_row        (wb_row),
@@ -264,7 +361,96 @@ module chv_bt #(
       .pa_valid      (pa_valid),
       .pa_parity     (pa_parity),
       .pa_last_row   (pa_last_row),
-      .os_valid      (os_valid)
+      .os_valid      (os_valid),
+      .os_sweep_valid(os_sweep_valid),
+      .os_first_row  (os_first_row),
+      .os_last_row   (os_last_row)
+  );
+
+  // snapshots
+  // The first row of the sweep after a base sweep is written in the decision cycle itself, so its
+  // capture enable and slot come from the decision rather than from the registers.
+  wire              snap_read;
+  wire              snap_write;
+  wire              capture_active;
+  wire [SNAP_W-1:0] capture_slot;
+
+  assign capture_active = sweep_sum ? capture_now : capture_reg;
+  assign capture_slot = sweep_sum ? save_level_reg : capture_slot_reg;
+  assign snap_read = de_restore & pipe_adv_front;
+  assign snap_write = wb_valid & pipe_adv_back & ~wb_parity & capture_active;
+
+  chv_bt_snap #(
+      .LANES    (LANES),
+      .SNAPSHOTS(SNAPSHOTS),
+      .W_MAX    (W_MAX),
+      .SNAP_W   (SNAP_W),
+      .ROW_W    (ROW_W),
+      .CS_ROW_W (CS_ROW_W)
+  ) u_snap (
+      .clk       (clk),
+      .read_en   (snap_read),
+      .read_slot (run_level_reg),
+      .read_row  (de_row),
+      .snap_cs   (rd_snap_cs),
+      .snap_post (rd_snap_post),
+      .write_en  (snap_write),
+      .write_slot(capture_slot),
+      .write_row (wb_row),
+      .write_cs  (wb_cs_old),
+      .write_post(wb_post_old)
+  );
+
+  // list saves
+  assign save_en = list_valid & (save_count_reg != {SAVES_W{1'b0}}) & save_bits_reg[0];
+  assign saves_done = (save_count_reg == {SAVES_W{1'b0}});
+
+  always @(posedge clk) begin
+    if (!rst_n || job_start) begin
+      save_bits_reg  <= {SAVES{1'b0}};
+      save_count_reg <= {SAVES_W{1'b0}};
+    end else begin
+      if (list_valid && !saves_done) begin
+        save_bits_reg  <= (save_bits_reg >> 1) |
+            ({{(SAVES - 1) {1'b0}}, base_sweep & sweep_sum} << (save_count_reg - 1'b1));
+        save_count_reg <= save_count_reg - 1'b1 + {{(SAVES_W - 1) {1'b0}}, sweep_sum};
+      end else if (sweep_sum) begin
+        save_bits_reg  <= save_bits_reg | ({{(SAVES - 1) {1'b0}}, base_sweep} << save_count_reg);
+        save_count_reg <= save_count_reg + 1'b1;
+      end
+    end
+  end
+
+  // level stack and trial controller
+  chv_bt_search #(
+      .SNAPSHOTS(SNAPSHOTS),
+      .SNAP_W   (SNAP_W),
+      .VAR_W    (VAR_W)
+  ) u_search (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .job_start   (job_start),
+      .depth       (depth_reg),
+      .budget      (budget_reg),
+      .stop        (abort_now),
+      .search_begin(search_begin),
+      .begin_u     (min_u_next[`CHV_U_W-1:0]),
+      .trial_end   (trial_end),
+      .trial_best  (trial_best_reg | new_trial_min),
+      .trial_best_u(trial_min_next[`CHV_U_W-1:0]),
+      .save_en     (save_en),
+      .save_level  (save_level_reg),
+      .save_count  (list_count),
+      .save_var    (list_var),
+      .saves_done  (saves_done),
+      .trial_go    (trial_go),
+      .trial_var   (trial_var),
+      .level       (search_level),
+      .level_u     (search_level_u),
+      .search_over (search_over),
+      .trials      (res_trials),
+      .forced_mask (forced_mask),
+      .forced_var  (forced_var)
   );
 
   // job state
@@ -276,17 +462,52 @@ module chv_bt #(
       iter_reg <= {`CHV_ITER_W{1'b0}};
       sweeps_reg <= {`CHV_SWEEPS_W{1'b0}};
       min_u_reg <= {MIN_W{1'b1}};
+      last_late_reg <= 1'b0;
       pass_reg <= 1'b0;
       abort_pending_reg <= 1'b0;
       release_reg <= 1'b0;
+      run_plain_reg <= 1'b1;
+      run_sweep_reg <= {`CHV_ITER_W{1'b0}};
+      run_restore_reg <= 1'b0;
+      run_force_reg <= 1'b0;
+      run_level_reg <= {SNAP_W{1'b0}};
+      save_level_reg <= {SNAP_W{1'b0}};
+      save_room_reg <= 1'b0;
+      trial_best_reg <= 1'b0;
+      base_last_reg <= 1'b0;
+      capture_reg <= 1'b0;
+      capture_slot_reg <= {SNAP_W{1'b0}};
       res_status_reg <= `CHV_ST_SUCCESS;
       res_corr_reg <= 1'b0;
       res_err_reg <= `CHV_ERR_NONE;
       res_iters_reg <= {`CHV_ITER_W{1'b0}};
       res_best_u_reg <= {`CHV_U_W{1'b0}};
     end else begin
-      init_wr_en_reg <= prior_rd_en;
+      init_wr_en_reg <= init_read;
       release_reg <= 1'b0;
+
+      if (abort_run && (running || searching || state_reg == ST_PRIOR || state_reg == ST_LAUNCH)) begin
+        abort_pending_reg <= 1'b1;
+      end
+
+      if (sweep_sum) begin
+        sweeps_reg <= sweeps_reg + 1'b1;
+        min_u_reg <= min_u_next;
+        last_late_reg <= late_seen;
+        run_sweep_reg <= run_sweep_reg + 1'b1;
+        capture_reg <= capture_now;
+        capture_slot_reg <= save_level_reg;
+        if (run_plain_reg) begin
+          iter_reg <= iter_reg + 1'b1;
+        end
+        trial_min_reg <= trial_min_next;
+        if (new_trial_min) begin
+          trial_best_reg <= 1'b1;
+        end
+        if (base_sweep) begin
+          base_last_reg <= last_sweep;
+        end
+      end
 
       case (state_reg)
         ST_IDLE: begin
@@ -295,8 +516,20 @@ module chv_bt #(
             iter_reg <= {`CHV_ITER_W{1'b0}};
             sweeps_reg <= {`CHV_SWEEPS_W{1'b0}};
             min_u_reg <= {MIN_W{1'b1}};
+            last_late_reg <= 1'b0;
             pass_reg <= 1'b0;
             abort_pending_reg <= 1'b0;
+            run_plain_reg <= 1'b1;
+            run_sweep_reg <= {`CHV_ITER_W{1'b0}};
+            run_restore_reg <= 1'b0;
+            run_force_reg <= 1'b0;
+            run_level_reg <= {SNAP_W{1'b0}};
+            save_level_reg <= {SNAP_W{1'b0}};
+            save_room_reg <= 1'b1;
+            trial_best_reg <= 1'b0;
+            base_last_reg <= 1'b0;
+            capture_reg <= 1'b0;
+            capture_slot_reg <= {SNAP_W{1'b0}};
             res_corr_reg <= 1'b0;
             res_err_reg <= start_err;
             res_iters_reg <= {`CHV_ITER_W{1'b0}};
@@ -326,17 +559,10 @@ module chv_bt #(
           end
         end
 
-        ST_RUN: begin
-          if (abort_run) begin
-            abort_pending_reg <= 1'b1;
-          end
-          if (sweep_sum) begin
-            iter_reg   <= iter_reg + 1'b1;
-            sweeps_reg <= sweeps_reg + 1'b1;
-            min_u_reg  <= min_u_next;
-          end
+        ST_RUN, ST_SEARCH: begin
           if (pass_start) begin
-            pass_reg <= 1'b1;
+            pass_reg  <= 1'b1;
+            state_reg <= ST_RUN;
           end
           if (job_end) begin
             state_reg <= ST_RESULT;
@@ -350,7 +576,19 @@ module chv_bt #(
               res_status_reg <= abort_now ? `CHV_ST_ABORTED : `CHV_ST_INVALID;
               res_best_u_reg <= min_u_next[`CHV_U_W-1:0];
             end
+          end else if (search_begin || trial_end) begin
+            state_reg <= ST_SEARCH;
+          end else if (searching && trial_go) begin
+            state_reg <= ST_PRIOR;
           end
+        end
+
+        ST_PRIOR: begin
+          state_reg <= ST_LAUNCH;
+        end
+
+        ST_LAUNCH: begin
+          state_reg <= ST_RUN;
         end
 
         ST_RESULT: begin
@@ -367,30 +605,75 @@ module chv_bt #(
 
         default: state_reg <= ST_IDLE;
       endcase
+
+      // trial launch, the level base is still the working state when its base sweep ended a run
+      if (searching && trial_go && !job_end) begin
+        run_plain_reg <= 1'b0;
+        run_sweep_reg <= {`CHV_ITER_W{1'b0}};
+        run_restore_reg <= ~base_last_reg;
+        run_force_reg <= 1'b1;
+        run_level_reg <= search_level;
+        save_level_reg <= search_level + 1'b1;
+        save_room_reg <= ({{(`CHV_DEPTH_W - SNAP_W) {1'b0}}, search_level} + 1'b1 < depth_reg);
+        trial_min_reg <= {1'b0, search_level_u};
+        trial_best_reg <= 1'b0;
+        base_last_reg <= 1'b0;
+        capture_reg <= base_last_reg;
+        capture_slot_reg <= search_level;
+      end
     end
   end
 
-  // settings of the running job
+  // settings of the running job and trial data
   always @(posedge clk) begin
     if (job_start) begin
       tag_reg <= jobq_head_tag;
-      max_iter_reg <= jobq_head_max_iter;
+      trial_iter_reg <= jobq_head_trial_iter;
+      depth_reg <= jobq_head_depth;
+      k_reg <= jobq_head_k;
+      budget_reg <= jobq_head_budget;
+      search_on_reg <= (jobq_head_depth != {`CHV_DEPTH_W{1'b0}}) &
+          (jobq_head_k != {`CHV_K_W{1'b0}}) & (jobq_head_budget != {`CHV_BUDGET_W{1'b0}});
       norm_reg <= jobq_head_norm;
       window_reg <= jobq_head_window;
       prior_buf_reg <= jobq_head_prior_buf;
       synd_buf_reg <= head_synd_buf;
+      run_limit_reg <= jobq_head_max_iter;
+    end
+    if (searching && trial_go) begin
+      run_limit_reg <= trial_iter_reg;
+      cand_reg <= trial_var;
+    end
+    if (state_reg == ST_LAUNCH) begin
+      force_prior_reg <= prior_lane(prior_rd_data, cand_reg[BANK_W-1:0]);
     end
     init_wr_row_reg <= prior_rd_row;
   end
 
+  function [PRIOR_W-1:0] prior_lane;
+    input [LANES*PRIOR_W-1:0] data;
+    input [BANK_W-1:0] lane;
+    reg [PRIOR_W-1:0] raw;
+    begin
+      raw = data[lane*PRIOR_W+:PRIOR_W];
+      prior_lane = (raw == PRIOR_LOW) ? PRIOR_MIN : raw;
+    end
+  endfunction
+
   assign run_active = (state_reg != ST_IDLE);
-  assign run_decoding = (state_reg == ST_INIT) | (state_reg == ST_RUN) | (state_reg == ST_RESULT);
+  assign run_decoding = (state_reg != ST_IDLE) & (state_reg != ST_SEND);
   assign run_tag = tag_reg;
   assign run_prior_buf = prior_buf_reg;
   assign job_norm = norm_reg;
   assign job_window = window_reg;
   assign job_synd_buf = synd_buf_reg;
   assign synd_release = release_reg;
+
+  assign force_var = cand_reg;
+  assign force_prior = force_prior_reg;
+  assign seed_load = job_start;
+  assign seed = jobq_head_seed;
+  assign job_k = k_reg;
 
   // result
   assign res_valid = (state_reg == ST_RESULT);
@@ -399,7 +682,6 @@ module chv_bt #(
   assign res_corr = res_corr_reg;
   assign res_err = res_err_reg;
   assign res_iters = res_iters_reg;
-  assign res_trials = {`CHV_BUDGET_W{1'b0}};
   assign res_best_u = res_best_u_reg;
   assign res_sweeps = sweeps_reg;
 

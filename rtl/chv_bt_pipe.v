@@ -10,6 +10,9 @@ module chv_bt_pipe #(
     input wire [        W_W-1:0] code_w,
     input wire                   sweep_start,
     input wire [`CHV_ITER_W-1:0] sweep_limit,
+    input wire                   run_zero_r,
+    input wire                   run_restore,
+    input wire                   run_force,
     input wire                   pass_start,
     input wire                   decide_go,
     input wire                   decide_any,
@@ -25,10 +28,13 @@ module chv_bt_pipe #(
     output wire             de_valid,
     output wire [ROW_W-1:0] de_row,
     output wire             de_parity,
+    output wire             de_restore,
     output wire             rd_valid,
     output wire [ROW_W-1:0] rd_row,
     output wire             rd_zero_r,
     output wire             rd_parity,
+    output wire             rd_restore,
+    output wire             rd_force_en,
     output wire             sc_valid,
     output wire             wb_valid,
     output wire [ROW_W-1:0] wb_row,
@@ -36,7 +42,10 @@ module chv_bt_pipe #(
     output wire             pa_valid,
     output wire             pa_parity,
     output wire             pa_last_row,
-    output wire             os_valid
+    output wire             os_valid,
+    output wire             os_sweep_valid,
+    output wire             os_first_row,
+    output wire             os_last_row
 );
 
   // issue counters
@@ -52,12 +61,16 @@ module chv_bt_pipe #(
   reg                    de_last_reg;
   reg                    de_parity_reg;
   reg                    de_zero_r_reg;
+  reg                    de_restore_reg;
+  reg                    de_force_reg;
   reg                    rd_valid_reg;
   reg  [      ROW_W-1:0] rd_row_reg;
   reg                    rd_first_reg;
   reg                    rd_last_reg;
   reg                    rd_parity_reg;
   reg                    rd_zero_r_reg;
+  reg                    rd_restore_reg;
+  reg                    rd_force_reg;
   reg                    sc_valid_reg;
   reg  [      ROW_W-1:0] sc_row_reg;
   reg                    sc_first_reg;
@@ -69,9 +82,13 @@ module chv_bt_pipe #(
   reg                    wb_last_reg;
   reg                    wb_parity_reg;
   reg                    pa_valid_reg;
+  reg                    pa_first_reg;
   reg                    pa_last_reg;
   reg                    pa_parity_reg;
   reg                    os_valid_reg;
+  reg                    os_first_reg;
+  reg                    os_last_reg;
+  reg                    os_parity_reg;
 
   // a sweep or pass whose first row has left WB and whose summary has not been decided
   reg                    decision_open_reg;
@@ -82,6 +99,7 @@ module chv_bt_pipe #(
   wire                   is_first;
   wire                   is_last;
   wire                   is_zero_r;
+  wire                   is_run_first;
   wire                   issue_fire;
   wire                   issue_end;
 
@@ -89,7 +107,8 @@ module chv_bt_pipe #(
   assign last_row = code_w - 1'b1;
   assign unused_last_row = ^last_row;
   assign is_last = (issue_row_reg == last_row[ROW_W-1:0]);
-  assign is_zero_r = (issue_sweep_reg == {`CHV_ITER_W{1'b0}}) & ~issue_parity_reg;
+  assign is_run_first = (issue_sweep_reg == {`CHV_ITER_W{1'b0}}) & ~issue_parity_reg;
+  assign is_zero_r = is_run_first & run_zero_r;
 
   // hold and advance
   // The held row is released in the decision cycle itself, so its write shares
@@ -174,11 +193,15 @@ module chv_bt_pipe #(
       de_last_reg <= is_last;
       de_parity_reg <= issue_parity_reg;
       de_zero_r_reg <= is_zero_r;
+      de_restore_reg <= is_run_first & run_restore;
+      de_force_reg <= is_run_first & run_force;
       rd_row_reg <= de_row_reg;
       rd_first_reg <= de_first_reg;
       rd_last_reg <= de_last_reg;
       rd_parity_reg <= de_parity_reg;
       rd_zero_r_reg <= de_zero_r_reg;
+      rd_restore_reg <= de_restore_reg;
+      rd_force_reg <= de_force_reg;
     end
     if (pipe_adv_back) begin
       sc_row_reg <= rd_row_reg;
@@ -190,8 +213,12 @@ module chv_bt_pipe #(
       wb_last_reg <= sc_last_reg;
       wb_parity_reg <= sc_parity_reg;
     end
+    pa_first_reg  <= wb_first_reg;
     pa_last_reg   <= wb_last_reg;
     pa_parity_reg <= wb_parity_reg;
+    os_first_reg  <= pa_first_reg;
+    os_last_reg   <= pa_last_reg;
+    os_parity_reg <= pa_parity_reg;
   end
 
   assign is_valid = issue_valid_reg;
@@ -200,10 +227,13 @@ module chv_bt_pipe #(
   assign de_valid = de_valid_reg;
   assign de_row = de_row_reg;
   assign de_parity = de_parity_reg;
+  assign de_restore = de_valid_reg & de_restore_reg;
   assign rd_valid = rd_valid_reg;
   assign rd_row = rd_row_reg;
   assign rd_zero_r = rd_zero_r_reg;
   assign rd_parity = rd_parity_reg;
+  assign rd_restore = rd_valid_reg & rd_restore_reg;
+  assign rd_force_en = rd_valid_reg & rd_force_reg;
   assign sc_valid = sc_valid_reg;
   assign wb_valid = wb_valid_reg;
   assign wb_row = wb_row_reg;
@@ -212,5 +242,8 @@ module chv_bt_pipe #(
   assign pa_parity = pa_parity_reg;
   assign pa_last_row = pa_valid_reg & pa_last_reg;
   assign os_valid = os_valid_reg;
+  assign os_sweep_valid = os_valid_reg & ~os_parity_reg;
+  assign os_first_row = os_first_reg;
+  assign os_last_row = os_last_reg;
 
 endmodule

@@ -17,5 +17,7 @@ rtl/chv_synd_parity.v
 rtl/chv_synd_format.v
 rtl/chv_synd.v
 rtl/chv_bt_pipe.v
+rtl/chv_bt_snap.v
+rtl/chv_bt_search.v
 rtl/chv_bt.v
 rtl/chv_top.v

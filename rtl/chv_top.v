@@ -69,7 +69,7 @@ module chv_top #(
     output wire                        s_axis_tready,
 
     // result stream
-    output wire [           63:0] m_axis_tdata,
+    output wire [          63:0] m_axis_tdata,
     output wire [`CHV_TAG_W-1:0] m_axis_tuser,
     output wire                  m_axis_tlast,
     output wire                  m_axis_tvalid,
@@ -83,146 +83,167 @@ module chv_top #(
   localparam SLOTS_W = $clog2(LANES + 1);
 
   // code commit and committed dimensions
-  wire                        commit_req;
-  wire [                12:0] commit_n;
-  wire [                11:0] commit_m;
-  wire [                 9:0] commit_w;
-  wire                        commit_done;
-  wire [                 1:0] code_state;
-  wire [    `CHV_ERR_W-1:0] code_err;
-  wire [                 9:0] code_err_row;
-  wire [                 7:0] code_err_index;
-  wire [             N_W-1:0] code_n;
-  wire [             M_W-1:0] code_m;
-  wire [             W_W-1:0] code_w;
-  wire                        jobs_active;
-  wire [                 1:0] prior_busy;
+  wire                          commit_req;
+  wire [                  12:0] commit_n;
+  wire [                  11:0] commit_m;
+  wire [                   9:0] commit_w;
+  wire                          commit_done;
+  wire [                   1:0] code_state;
+  wire [        `CHV_ERR_W-1:0] code_err;
+  wire [                   9:0] code_err_row;
+  wire [                   7:0] code_err_index;
+  wire [               N_W-1:0] code_n;
+  wire [               M_W-1:0] code_m;
+  wire [               W_W-1:0] code_w;
+  wire                          jobs_active;
+  wire [                   1:0] prior_busy;
 
   // job queue
-  wire                        jobq_valid;
-  wire [    `CHV_TAG_W-1:0] jobq_head_tag;
-  wire [   `CHV_ITER_W-1:0] jobq_head_max_iter;
-  wire [   `CHV_ITER_W-1:0] jobq_head_trial_iter;
-  wire [  `CHV_DEPTH_W-1:0] jobq_head_depth;
-  wire [      `CHV_K_W-1:0] jobq_head_k;
-  wire [ `CHV_BUDGET_W-1:0] jobq_head_budget;
-  wire [                 3:0] jobq_head_window;
-  wire [                 1:0] jobq_head_norm;
-  wire                        jobq_head_prior_buf;
-  wire [   `CHV_LFSR_W-1:0] jobq_head_seed;
-  wire [    `CHV_ERR_W-1:0] jobq_head_err;
-  wire                        jobq_head_aborted;
-  wire [                 1:0] jobq_head_slot;
-  wire                        jobq_push;
-  wire [                 1:0] jobq_push_slot;
-  wire [    `CHV_TAG_W-1:0] jobq_push_tag;
-  wire                        jobq_push_wait;
-  wire                        abort_queued;
-  wire [                 1:0] abort_slot;
-  wire                        abort_run;
-  wire [`CHV_TIMEOUT_W-1:0] synd_timeout;
-  wire                        stray_pulse;
+  wire                          jobq_valid;
+  wire [        `CHV_TAG_W-1:0] jobq_head_tag;
+  wire [       `CHV_ITER_W-1:0] jobq_head_max_iter;
+  wire [       `CHV_ITER_W-1:0] jobq_head_trial_iter;
+  wire [      `CHV_DEPTH_W-1:0] jobq_head_depth;
+  wire [          `CHV_K_W-1:0] jobq_head_k;
+  wire [     `CHV_BUDGET_W-1:0] jobq_head_budget;
+  wire [                   3:0] jobq_head_window;
+  wire [                   1:0] jobq_head_norm;
+  wire                          jobq_head_prior_buf;
+  wire [       `CHV_LFSR_W-1:0] jobq_head_seed;
+  wire [        `CHV_ERR_W-1:0] jobq_head_err;
+  wire                          jobq_head_aborted;
+  wire [                   1:0] jobq_head_slot;
+  wire                          jobq_push;
+  wire [                   1:0] jobq_push_slot;
+  wire [        `CHV_TAG_W-1:0] jobq_push_tag;
+  wire                          jobq_push_wait;
+  wire                          abort_queued;
+  wire [                   1:0] abort_slot;
+  wire                          abort_run;
+  wire [    `CHV_TIMEOUT_W-1:0] synd_timeout;
+  wire                          stray_pulse;
 
   // running job
-  wire                        job_start;
-  wire                        run_active;
-  wire                        run_decoding;
-  wire [    `CHV_TAG_W-1:0] run_tag;
-  wire                        run_prior_buf;
-  wire [                 1:0] job_norm;
-  wire [                 3:0] job_window;
-  wire                        job_synd_buf;
-  wire                        head_synd_ready;
-  wire [    `CHV_ERR_W-1:0] head_synd_err;
-  wire                        head_synd_buf;
-  wire                        synd_release;
+  wire                          job_start;
+  wire                          run_active;
+  wire                          run_decoding;
+  wire [        `CHV_TAG_W-1:0] run_tag;
+  wire                          run_prior_buf;
+  wire [                   1:0] job_norm;
+  wire [                   3:0] job_window;
+  wire                          job_synd_buf;
+  wire                          head_synd_ready;
+  wire [        `CHV_ERR_W-1:0] head_synd_err;
+  wire                          head_synd_buf;
+  wire                          synd_release;
 
   // results
-  wire                        res_valid;
-  wire                        res_ready;
-  wire [    `CHV_TAG_W-1:0] res_tag;
-  wire [ `CHV_STATUS_W-1:0] res_status;
-  wire                        res_corr;
-  wire [    `CHV_ERR_W-1:0] res_err;
-  wire [   `CHV_ITER_W-1:0] res_iters;
-  wire [ `CHV_BUDGET_W-1:0] res_trials;
-  wire [      `CHV_U_W-1:0] res_best_u;
-  wire [ `CHV_SWEEPS_W-1:0] res_sweeps;
-  wire                        result_busy;
-  wire                        result_done;
-  wire [    `CHV_TAG_W-1:0] result_tag;
-  wire [ `CHV_STATUS_W-1:0] result_status;
-  wire [    `CHV_ERR_W-1:0] result_err;
-  wire [     CORR_WORD_W-1:0] corr_word_addr;
-  wire [                63:0] corr_word;
+  wire                          res_valid;
+  wire                          res_ready;
+  wire [        `CHV_TAG_W-1:0] res_tag;
+  wire [     `CHV_STATUS_W-1:0] res_status;
+  wire                          res_corr;
+  wire [        `CHV_ERR_W-1:0] res_err;
+  wire [       `CHV_ITER_W-1:0] res_iters;
+  wire [     `CHV_BUDGET_W-1:0] res_trials;
+  wire [          `CHV_U_W-1:0] res_best_u;
+  wire [     `CHV_SWEEPS_W-1:0] res_sweeps;
+  wire                          result_busy;
+  wire                          result_done;
+  wire [        `CHV_TAG_W-1:0] result_tag;
+  wire [     `CHV_STATUS_W-1:0] result_status;
+  wire [        `CHV_ERR_W-1:0] result_err;
+  wire [       CORR_WORD_W-1:0] corr_word_addr;
+  wire [                  63:0] corr_word;
 
   // performance
-  wire                        perf_sweep;
-  wire                        perf_cycle;
-  wire [         SLOTS_W-1:0] perf_slots;
+  wire                          perf_sweep;
+  wire                          perf_cycle;
+  wire [           SLOTS_W-1:0] perf_slots;
 
   // sweep pipeline control
-  wire                        pipe_adv_front;
-  wire                        pipe_adv_back;
-  wire                        rd_stall;
-  wire                        is_valid;
-  wire [           ROW_W-1:0] is_row;
-  wire                        de_valid;
-  wire [           ROW_W-1:0] de_row;
-  wire                        rd_valid;
-  wire [           ROW_W-1:0] rd_row;
-  wire                        rd_zero_r;
-  wire                        rd_parity;
-  wire                        sc_valid;
-  wire                        wb_valid;
-  wire [           ROW_W-1:0] wb_row;
-  wire                        wb_parity;
-  wire                        pa_valid;
-  wire                        pa_parity;
-  wire                        pa_last_row;
-  wire                        os_valid;
+  wire                          pipe_adv_front;
+  wire                          pipe_adv_back;
+  wire                          rd_stall;
+  wire                          is_valid;
+  wire [             ROW_W-1:0] is_row;
+  wire                          de_valid;
+  wire [             ROW_W-1:0] de_row;
+  wire                          rd_valid;
+  wire [             ROW_W-1:0] rd_row;
+  wire                          rd_zero_r;
+  wire                          rd_parity;
+  wire                          sc_valid;
+  wire                          wb_valid;
+  wire [             ROW_W-1:0] wb_row;
+  wire                          wb_parity;
+  wire                          pa_valid;
+  wire                          pa_parity;
+  wire                          pa_last_row;
+  wire                          os_valid;
 
   // decoded row
-  wire [     LANES*VAR_W-1:0] de_lane_var;
-  wire [           LANES-1:0] de_lane_valid;
-  wire [           LANES-1:0] de_lane_first;
-  wire [           LANES-1:0] de_lane_last;
-  wire [    LANES*DESC_W-1:0] de_lane_desc;
-  wire [LANES*`CHV_POS_W-1:0] de_lane_pos;
-  wire [             CPW-1:0] de_desc_valid;
-  wire [       CPW*CHK_W-1:0] de_desc_check;
-  wire [         SLOTS_W-1:0] de_slots;
+  wire [       LANES*VAR_W-1:0] de_lane_var;
+  wire [             LANES-1:0] de_lane_valid;
+  wire [             LANES-1:0] de_lane_first;
+  wire [             LANES-1:0] de_lane_last;
+  wire [      LANES*DESC_W-1:0] de_lane_desc;
+  wire [  LANES*`CHV_POS_W-1:0] de_lane_pos;
+  wire [               CPW-1:0] de_desc_valid;
+  wire [         CPW*CHK_W-1:0] de_desc_check;
+  wire [           SLOTS_W-1:0] de_slots;
 
   // messages between the variable and check units
-  wire [LANES*`CHV_MSG_W-1:0] rd_r_old;
-  wire [LANES*`CHV_MSG_W-1:0] sc_msg;
-  wire [LANES*`CHV_MSG_W-1:0] wb_r_new;
-  wire [             CPW-1:0] rd_desc_synd;
+  wire [  LANES*`CHV_MSG_W-1:0] rd_r_old;
+  wire [  LANES*`CHV_MSG_W-1:0] sc_msg;
+  wire [  LANES*`CHV_MSG_W-1:0] wb_r_new;
+  wire [               CPW-1:0] rd_desc_synd;
 
   // parities and sweep summary
-  wire [           LANES-1:0] pa_hd_new;
-  wire [           LANES-1:0] pa_prev_hd;
-  wire [           LANES-1:0] pa_late;
-  wire [             CPW-1:0] os_check_unsat;
-  wire                        sum_valid;
-  wire [      `CHV_U_W-1:0] sum_unsat;
-  wire [      `CHV_U_W-1:0] sum_late;
-  wire [      `CHV_U_W-1:0] sum_exact;
+  wire [             LANES-1:0] pa_hd_new;
+  wire [             LANES-1:0] pa_prev_hd;
+  wire [             LANES-1:0] pa_late;
+  wire [               CPW-1:0] os_check_unsat;
+  wire                          sum_valid;
+  wire [          `CHV_U_W-1:0] sum_unsat;
+  wire [          `CHV_U_W-1:0] sum_late;
+  wire [          `CHV_U_W-1:0] sum_exact;
 
   // initialization and hard decision copies
-  wire                        prior_rd_en;
-  wire [          BROW_W-1:0] prior_rd_row;
+  wire                          prior_rd_en;
+  wire [            BROW_W-1:0] prior_rd_row;
   wire [LANES*`CHV_PRIOR_W-1:0] prior_rd_data;
-  wire                        init_wr_en;
-  wire [          BROW_W-1:0] init_wr_row;
-  wire                        copy_last;
-  wire                        copy_best_post;
-  wire                        copy_best_last;
+  wire                          init_wr_en;
+  wire [            BROW_W-1:0] init_wr_row;
+  wire                          copy_last;
+  wire                          copy_best_post;
+  wire                          copy_best_last;
 
   // oscillation offers
   wire [             LANES-1:0] os_offer;
   wire [       LANES*VAR_W-1:0] os_offer_var;
   wire [LANES*`CHV_COUNT_W-1:0] os_offer_count;
+
+  // snapshots, forcing and candidates
+  wire                          rd_restore;
+  wire [          CS_ROW_W-1:0] rd_snap_cs;
+  wire [ LANES*`CHV_POST_W-1:0] rd_snap_post;
+  wire [          CS_ROW_W-1:0] wb_cs_old;
+  wire [ LANES*`CHV_POST_W-1:0] wb_post_old;
+  wire                          rd_force_en;
+  wire [             VAR_W-1:0] force_var;
+  wire [      `CHV_PRIOR_W-1:0] force_prior;
+  wire                          os_sweep_valid;
+  wire                          os_first_row;
+  wire                          os_last_row;
+  wire                          seed_load;
+  wire [       `CHV_LFSR_W-1:0] seed;
+  wire [          `CHV_K_W-1:0] job_k;
+  wire [         SNAPSHOTS-1:0] forced_mask;
+  wire [   SNAPSHOTS*VAR_W-1:0] forced_var;
+  wire                          list_valid;
+  wire [          `CHV_K_W-1:0] list_count;
+  wire [  `CHV_K_MAX*VAR_W-1:0] list_var;
 
   chv_regs_q #(
       .N_MAX    (N_MAX),
@@ -394,6 +415,8 @@ module chv_top #(
       .rd_valid      (rd_valid),
       .rd_row        (rd_row),
       .rd_zero_r     (rd_zero_r),
+      .rd_restore    (rd_restore),
+      .rd_snap_cs    (rd_snap_cs),
       .rd_desc_synd  (rd_desc_synd),
       .rd_r_old      (rd_r_old),
       .sc_valid      (sc_valid),
@@ -401,7 +424,8 @@ module chv_top #(
       .wb_valid      (wb_valid),
       .wb_row        (wb_row),
       .wb_parity     (wb_parity),
-      .wb_r_new      (wb_r_new)
+      .wb_r_new      (wb_r_new),
+      .wb_cs_old     (wb_cs_old)
   );
 
   chv_vnu #(
@@ -427,11 +451,17 @@ module chv_top #(
       .rd_valid      (rd_valid),
       .rd_parity     (rd_parity),
       .rd_r_old      (rd_r_old),
+      .rd_restore    (rd_restore),
+      .rd_snap_post  (rd_snap_post),
+      .rd_force_en   (rd_force_en),
+      .force_var     (force_var),
+      .force_prior   (force_prior),
       .sc_valid      (sc_valid),
       .sc_msg        (sc_msg),
       .wb_valid      (wb_valid),
       .wb_parity     (wb_parity),
       .wb_r_new      (wb_r_new),
+      .wb_post_old   (wb_post_old),
       .pa_valid      (pa_valid),
       .pa_hd_new     (pa_hd_new),
       .pa_prev_hd    (pa_prev_hd),
@@ -576,6 +606,8 @@ module chv_top #(
       .rd_row              (rd_row),
       .rd_zero_r           (rd_zero_r),
       .rd_parity           (rd_parity),
+      .rd_restore          (rd_restore),
+      .rd_force_en         (rd_force_en),
       .sc_valid            (sc_valid),
       .wb_valid            (wb_valid),
       .wb_row              (wb_row),
@@ -584,6 +616,24 @@ module chv_top #(
       .pa_parity           (pa_parity),
       .pa_last_row         (pa_last_row),
       .os_valid            (os_valid),
+      .os_sweep_valid      (os_sweep_valid),
+      .os_first_row        (os_first_row),
+      .os_last_row         (os_last_row),
+      .rd_snap_cs          (rd_snap_cs),
+      .rd_snap_post        (rd_snap_post),
+      .wb_cs_old           (wb_cs_old),
+      .wb_post_old         (wb_post_old),
+      .force_var           (force_var),
+      .force_prior         (force_prior),
+      .prior_rd_data       (prior_rd_data),
+      .seed_load           (seed_load),
+      .seed                (seed),
+      .job_k               (job_k),
+      .forced_mask         (forced_mask),
+      .forced_var          (forced_var),
+      .list_valid          (list_valid),
+      .list_count          (list_count),
+      .list_var            (list_var),
       .sum_valid           (sum_valid),
       .sum_unsat           (sum_unsat),
       .sum_late            (sum_late),
@@ -609,6 +659,32 @@ module chv_top #(
       .perf_sweep          (perf_sweep),
       .perf_cycle          (perf_cycle),
       .perf_slots          (perf_slots)
+  );
+
+  chv_osc #(
+      .N_MAX    (N_MAX),
+      .M_MAX    (M_MAX),
+      .E_MAX    (E_MAX),
+      .LANES    (LANES),
+      .SNAPSHOTS(SNAPSHOTS),
+      .W_MAX    (W_MAX)
+  ) u_osc (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .seed_load     (seed_load),
+      .seed          (seed),
+      .job_k         (job_k),
+      .forced_mask   (forced_mask),
+      .forced_var    (forced_var),
+      .os_valid      (os_sweep_valid),
+      .os_first_row  (os_first_row),
+      .os_last_row   (os_last_row),
+      .os_offer      (os_offer),
+      .os_offer_var  (os_offer_var),
+      .os_offer_count(os_offer_count),
+      .list_valid    (list_valid),
+      .list_count    (list_count),
+      .list_var      (list_var)
   );
 
 endmodule

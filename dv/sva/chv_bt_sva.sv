@@ -1,6 +1,8 @@
 module chv_bt_sva #(
-    parameter ROW_W   = 9,
-    parameter SLOTS_W = 7
+    parameter ROW_W     = 9,
+    parameter SLOTS_W   = 7,
+    parameter SNAPSHOTS = 4,
+    parameter SNAP_W    = 2
 ) (
     input               clk,
     input               rst_n,
@@ -40,8 +42,25 @@ module chv_bt_sva #(
     input               init_wr_en,
     input               res_valid,
     input               res_ready,
-    input [        7:0] max_iter,
-    input [SLOTS_W-1:0] perf_slots
+    input [        7:0] run_limit,
+    input               sweep_start,
+    input [SLOTS_W-1:0] perf_slots,
+    input               boundary,
+    input               snap_read,
+    input               snap_write,
+    input [ SNAP_W-1:0] read_slot,
+    input [ SNAP_W-1:0] write_slot,
+    input               capture_reg,
+    input               restore_sweep,
+    input               working_capture,
+    input [        2:0] depth,
+    input [       15:0] budget,
+    input [       15:0] trials,
+    input               trial_go,
+    input               search_busy,
+    input [ SNAP_W-1:0] level,
+    input               list_valid,
+    input [        2:0] saves_owed
 );
 
   // sweep bookkeeping of the running job
@@ -49,6 +68,8 @@ module chv_bt_sva #(
   int unsigned decisions;
   int unsigned sweeps_issued;
   int unsigned results_owed;
+  int unsigned run_sweeps_issued;
+  int unsigned boundary_cycles;
 
   wire first_write = wb_valid & pipe_adv_back & wb_first & ~wb_parity;
   wire sweep_decision = sum_valid & running & ~pass_active;
@@ -64,6 +85,22 @@ module chv_bt_sva #(
       first_rows_written <= first_rows_written + first_write;
       decisions <= decisions + sweep_decision;
       sweeps_issued <= sweeps_issued + first_issue;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || sweep_start) begin
+      run_sweeps_issued <= 0;
+    end else begin
+      run_sweeps_issued <= run_sweeps_issued + first_issue;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || !boundary) begin
+      boundary_cycles <= 0;
+    end else begin
+      boundary_cycles <= boundary_cycles + 1;
     end
   end
 
@@ -163,7 +200,45 @@ module chv_bt_sva #(
       first_write && (first_rows_written > decisions) |-> decide_go);
 
   issue_within_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) first_issue |-> sweeps_issued < max_iter);
+  assert property (@(posedge clk) disable iff (!rst_n) first_issue |-> run_sweeps_issued < run_limit);
+
+  // snapshots
+  restore_slot_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snap_read |-> read_slot < SNAPSHOTS && read_slot < depth);
+
+  capture_slot_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snap_write |-> write_slot < SNAPSHOTS && write_slot < depth);
+
+  one_port_access :
+  assert property (@(posedge clk) disable iff (!rst_n) !(snap_read && snap_write));
+
+  no_capture_in_restore_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) snap_write && !sum_valid |-> !restore_sweep);
+
+  no_restore_while_capturing :
+  assert property (@(posedge clk) disable iff (!rst_n) snap_read |-> !capture_reg);
+
+  // search bounds
+  trials_within_budget :
+  assert property (@(posedge clk) disable iff (!rst_n) run_decoding |-> trials <= budget);
+
+  trial_only_below_budget :
+  assert property (@(posedge clk) disable iff (!rst_n) trial_go |-> trials < budget);
+
+  level_below_depth :
+  assert property (@(posedge clk) disable iff (!rst_n) search_busy |-> level < depth);
+
+  boundary_fits_fixed_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) boundary_cycles < 16);
+
+  saves_in_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      list_valid && run_decoding |-> saves_owed != 0);
+
+  saves_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) saves_owed <= 4);
 
   // decisions and copies
   copies_only_at_decisions :
@@ -220,53 +295,78 @@ module chv_bt_sva #(
   drop_held_row_cover :
   cover property (@(posedge clk) disable iff (!rst_n) drop && wb_hold);
 
+  push_cover :
+  cover property (@(posedge clk) disable iff (!rst_n) trial_go && level != 0);
+
+  working_base_cover :
+  cover property (@(posedge clk) disable iff (!rst_n) snap_write && restore_sweep == 0 && trials != 0);
+
   abort_cover :
   cover property (@(posedge clk) disable iff (!rst_n) abort_run && running);
 
 endmodule
 
 bind chv_bt chv_bt_sva #(
-    .ROW_W  (ROW_W),
-    .SLOTS_W(SLOTS_W)
+    .ROW_W    (ROW_W),
+    .SLOTS_W  (SLOTS_W),
+    .SNAPSHOTS(SNAPSHOTS),
+    .SNAP_W   (SNAP_W)
 ) u_bt_sva (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .job_start     (job_start),
-    .run_active    (run_active),
-    .run_decoding  (run_decoding),
-    .result_done   (result_done),
-    .abort_run     (abort_run),
-    .pipe_adv_front(pipe_adv_front),
-    .pipe_adv_back (pipe_adv_back),
-    .rd_stall      (rd_stall),
-    .wb_hold       (u_pipe.wb_hold),
-    .drop          (drop),
-    .decide_go     (decide_go),
-    .is_valid      (is_valid),
-    .is_parity     (is_parity),
-    .is_row        (is_row),
-    .de_valid      (de_valid),
-    .de_row        (de_row),
-    .rd_valid      (rd_valid),
-    .rd_row        (rd_row),
-    .rd_parity     (rd_parity),
-    .sc_valid      (sc_valid),
-    .wb_valid      (wb_valid),
-    .wb_row        (wb_row),
-    .wb_first      (u_pipe.wb_first_reg),
-    .wb_parity     (wb_parity),
-    .pa_valid      (pa_valid),
-    .os_valid      (os_valid),
-    .sum_valid     (sum_valid),
-    .running       (running),
-    .pass_active   (pass_reg),
-    .copy_last     (copy_last),
-    .copy_best_post(copy_best_post),
-    .copy_best_last(copy_best_last),
-    .prior_rd_en   (prior_rd_en),
-    .init_wr_en    (init_wr_en),
-    .res_valid     (res_valid),
-    .res_ready     (res_ready),
-    .max_iter      (max_iter_reg),
-    .perf_slots    (perf_slots)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .job_start      (job_start),
+    .run_active     (run_active),
+    .run_decoding   (run_decoding),
+    .result_done    (result_done),
+    .abort_run      (abort_run),
+    .pipe_adv_front (pipe_adv_front),
+    .pipe_adv_back  (pipe_adv_back),
+    .rd_stall       (rd_stall),
+    .wb_hold        (u_pipe.wb_hold),
+    .drop           (drop),
+    .decide_go      (decide_go),
+    .is_valid       (is_valid),
+    .is_parity      (is_parity),
+    .is_row         (is_row),
+    .de_valid       (de_valid),
+    .de_row         (de_row),
+    .rd_valid       (rd_valid),
+    .rd_row         (rd_row),
+    .rd_parity      (rd_parity),
+    .sc_valid       (sc_valid),
+    .wb_valid       (wb_valid),
+    .wb_row         (wb_row),
+    .wb_first       (u_pipe.wb_first_reg),
+    .wb_parity      (wb_parity),
+    .pa_valid       (pa_valid),
+    .os_valid       (os_valid),
+    .sum_valid      (sum_valid),
+    .running        (running),
+    .pass_active    (pass_reg),
+    .copy_last      (copy_last),
+    .copy_best_post (copy_best_post),
+    .copy_best_last (copy_best_last),
+    .prior_rd_en    (prior_rd_en),
+    .init_wr_en     (init_wr_en),
+    .res_valid      (res_valid),
+    .res_ready      (res_ready),
+    .run_limit      (run_limit_reg),
+    .sweep_start    (sweep_start),
+    .perf_slots     (perf_slots),
+    .boundary       (searching || state_reg == ST_PRIOR || state_reg == ST_LAUNCH),
+    .snap_read      (snap_read),
+    .snap_write     (snap_write),
+    .read_slot      (run_level_reg),
+    .write_slot     (capture_slot),
+    .capture_reg    (capture_reg),
+    .restore_sweep  (run_restore_reg && run_sweep_reg == 0),
+    .working_capture(!run_plain_reg && !run_restore_reg && run_sweep_reg == 0),
+    .depth          (depth_reg),
+    .budget         (budget_reg),
+    .trials         (res_trials),
+    .trial_go       (trial_go),
+    .search_busy    (u_search.state_reg != 0),
+    .level          (u_search.top_reg),
+    .list_valid     (list_valid),
+    .saves_owed     (save_count_reg)
 );

@@ -120,6 +120,25 @@ module chv_regs_q_sva (
   abort_a_queued_job :
   assert property (@(posedge clk) disable iff (!rst_n) abort_queued |-> occupied[abort_slot]);
 
+  // every started job gives exactly one result
+  logic in_flight;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_flight <= 1'b0;
+    end else if (job_start) begin
+      in_flight <= 1'b1;
+    end else if (result_done) begin
+      in_flight <= 1'b0;
+    end
+  end
+
+  start_after_result :
+  assert property (@(posedge clk) disable iff (!rst_n) job_start |-> !in_flight);
+
+  result_of_a_started_job :
+  assert property (@(posedge clk) disable iff (!rst_n) result_done |-> in_flight && !job_start);
+
   // commit requests
   commit_only_when_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) commit_req |-> !jobs_active);
