@@ -641,11 +641,15 @@ pop and prior read at a trial boundary.
 Performance counters
 --------------------
 
-``PERF_SLOTS`` adds the active slots of every row issued in a sweep.
-``PERF_CYCLES`` counts the cycles from the issue of each sweep's first row up
-to the issue of the next sweep's first row, or through the issue of its last
-row when no sweep follows. ``PERF_SWEEPS`` counts sweeps. The lane
-utilization of a run is ``PERF_SLOTS / (LANES * PERF_CYCLES)``.
+The counters cover completed sweeps only, so rows issued behind a sweep that
+ends the job are not counted. For every sweep whose boundary decision is
+made, ``PERF_SWEEPS`` adds one, ``PERF_SLOTS`` adds the active slots of its
+W rows (the table's edge count), and ``PERF_CYCLES`` adds the cycles from the
+issue of its first row to the issue of its last row, plus one for the
+boundary. Stall and hold cycles inside that span are counted. The parity-only
+pass is not counted. The lane utilization per iteration of a run is
+``PERF_SLOTS / (LANES * PERF_CYCLES)``, and ``PERF_SLOTS`` equals
+``PERF_SWEEPS`` times the edge count for one committed table.
 
 Requests that meet
 ------------------

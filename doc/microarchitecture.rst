@@ -259,9 +259,11 @@ being sent.
 ``run_tag`` while ``run_decoding``. ``chv_bt`` ends a job in initialization at
 once and a decoding job at its next sweep boundary.
 
-Performance pulses from ``chv_bt``: ``perf_sweep`` once per completed sweep,
-``perf_cycle`` in every counted sweep cycle, and ``perf_slots`` with the
-row's ``de_slots`` in the cycle a sweep row leaves DE (zero otherwise).
+Performance pulses from ``chv_bt``: in the decision cycle of every sweep,
+``perf_sweep`` pulses with ``perf_cycles`` (the sweep's cycles from the issue
+of its first row to the issue of its last row, plus one) and ``perf_slots``
+(the active slots of its rows). Rows and cycles of a sweep dropped at the end
+of a job are never reported.
 
 Memories
 --------

@@ -38,6 +38,10 @@ and a hang is reported as an error. A passing run ends with ``TEST PASSED``.
 A failing run prints one ``ERROR`` line per finding, then ``TEST FAILED``,
 and exits through ``$fatal``.
 
+``make test`` runs ``dv/tests/testlist.txt`` in the team simulator, and
+``SIM=verilator`` selects Verilator. Expected failures are named in
+``dv/tests/known_issues.txt``.
+
 The clock period in simulation is 16 ns. All timing checks are counted in
 clock cycles at the ports, so the period has no effect on the results.
 
@@ -110,8 +114,12 @@ cycle bound                the bound of the specification section "Cycle
                            bound", from the latest of the submit, the last
                            syndrome beat and the previous result's last beat,
                            less the cycles with ``m_axis`` stalled
-counters                   ``PERF_SWEEPS`` equal to the sum of the jobs'
-                           sweeps, ``PERF_SLOTS`` at least sweeps times edges
+counters                   ``CNT_JOBS`` and ``CNT_FAILED`` equal to the jobs
+                           and failures of a case, ``PERF_SWEEPS`` equal to
+                           the sum of the jobs' sweeps, ``PERF_SLOTS`` at
+                           least sweeps times edges
+abort                      the header of a job aborted while decoding within
+                           ``2 * IC`` cycles of the ``ABORT`` write
 =========================  ====================================================
 
 The submit cycle is the cycle in which the later of the address and data
@@ -189,13 +197,20 @@ Test                    Purpose
                         settings out of range, a submit into a full queue,
                         short, long and miscounted syndrome packets, a stray
                         tag, a packet for a younger job, an abort of a
-                        waiting job, unsupported bursts
+                        waiting job, a syndrome timeout, completion records
+                        and interrupt bits, unsupported bursts
+``abort_decoding``      aborts at random points of long jobs, compared with
+                        the model stopped at the sweep that the header
+                        reports
 ``window_r10``          a two-round bivariate-bicycle window, lane
                         utilization target
 ``cases_plain``         every job of a case file, search off, results file
                         and failure-rate target
 ``search_random``       random codes with the search on
 ======================  ======================================================
+
+Tests that turn the search on stay out of the test list until the RTL runs
+the search.
 
 The two late-flip tests find their table by drawing random two-row tables
 with one check per row and asking the model for the wanted case, so the
