@@ -42,6 +42,5 @@ include syn/sram_macros.mk
 STDCELL_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell
 SYNTH_LIBS = $(STDCELL_DIR)/lib/sg13g2_stdcell_slow_1p08V_125C.lib $(SRAM_SLOW_LIBS)
 SYNTH_LEFS = $(STDCELL_DIR)/lef/sg13g2_tech.lef $(STDCELL_DIR)/lef/sg13g2_stdcell.lef $(SRAM_LEFS)
-SYNTH_CMD = $(GATESYN) --top $(2) $(addprefix --lib ,$(SYNTH_LIBS)) $(addprefix --lef ,$(SYNTH_LEFS)) \
-	--sdc syn/chv_top.sdc --same-polarity --threads $(NPROC) -D CHV_SRAM_MACROS -f $(1) \
-	--stat $(basename $(3)).stat -o $(3)
+SYNTH_CMD = $(GATESYN) tools/synth.tcl -top $(2) -f $(1) -o $(3) -sdc syn/chv_top.sdc -paths syn/timing_paths.tcl \
+	-threads $(NPROC) -define CHV_SRAM_MACROS $(addprefix -lib ,$(SYNTH_LIBS)) $(addprefix -lef ,$(SYNTH_LEFS))
