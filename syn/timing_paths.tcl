@@ -1,0 +1,17 @@
+# path groups reported after synthesis, each as {name from through to}
+# a pattern names cells, or a port after port:
+set timing_paths {
+  {posterior_loop {u_cnu.wb_*} {} {u_vnu.sc_q_reg* u_vnu.sc_msg_reg*}}
+  {posterior_write {u_cnu.wb_*} {} {u_vnu.g_bank*}}
+  {q_from_wb {u_vnu.wb_q_reg*} {} {u_vnu.sc_q_reg* u_vnu.sc_msg_reg*}}
+  {r_old {u_cnu.u_state_ram.*} {} {u_vnu.sc_q_reg* u_vnu.sc_msg_reg*}}
+  {check_scan {u_vnu.sc_msg_reg*} {} {u_cnu.wb_*}}
+  {pending_stall {u_vnu.g_bank*} {} {u_code.* u_cnu.* u_synd.* u_bt.*}}
+  {row_decode {u_code.u_table.* u_code.u_flags.*} {} {u_cnu.rd_* u_vnu.rd_* u_synd.u_parity.rd_*}}
+  {syndrome_gather {u_code.u_table.*} {} {u_synd.u_parity.rd_synd_reg*}}
+  {check_pass {u_code.u_table.* u_code.u_flags.*} {} {u_code.u_check.*}}
+  {syndrome_buffer {u_synd.u_intake.synd_buf*} {} {u_synd.u_parity.rd_synd_reg*}}
+  {reset {port:rst_n} {} {}}
+  {inputs {port:s_*} {} {}}
+  {outputs {} {} {port:s_* port:m_* port:irq}}
+}
