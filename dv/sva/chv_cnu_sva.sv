@@ -225,10 +225,10 @@ module chv_cnu_sva #(
 
   row_used_is_snapshot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_valid && rd_restore && !rd_zero_r |-> rd_cs_used == rd_snap_cs);
+      rd_valid && rd_restore && !rd_zero_r |-> rd_cs_used === rd_snap_cs);
 
   cs_old_carried_to_wb :
-  assert property (@(posedge clk) disable iff (!rst_n) wb_valid |-> wb_cs_old == wb_cs_used);
+  assert property (@(posedge clk) disable iff (!rst_n) wb_valid |-> wb_cs_old === wb_cs_used);
 
   no_restore_on_parity :
   assert property (@(posedge clk) disable iff (!rst_n) wb_valid && wb_parity |-> !wb_restore);
