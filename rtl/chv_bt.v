@@ -120,14 +120,16 @@ module chv_bt #(
     input  wire                     result_done,
 
     // performance
-    output wire                       perf_sweep,
-    output wire                       perf_cycle,
-    output wire [$clog2(LANES+1)-1:0] perf_slots
+    output wire                             perf_sweep,
+    output wire [    $clog2(2*W_MAX+2)-1:0] perf_cycles,
+    output wire [$clog2(LANES*W_MAX+1)-1:0] perf_slots
 );
 
   `include "chv_params.vh"
 
   localparam SLOTS_W = $clog2(LANES + 1);
+  localparam PERF_CYCLES_W = $clog2(2 * W_MAX + 2);
+  localparam PERF_SLOTS_W = $clog2(LANES * W_MAX + 1);
   localparam INIT_W = BROW_W + 1;
   localparam MIN_W = `CHV_U_W + 1;
   localparam PRIOR_W = `CHV_PRIOR_W;
@@ -315,16 +317,17 @@ module chv_bt #(
   // row pipeline
   wire sweep_start;
   wire drop;
-  wire is_parity;
-  wire de_parity;
   wire de_restore;
 
   assign sweep_start = init_last | (state_reg == ST_LAUNCH);
   assign drop = job_end | ((state_reg == ST_INIT) & abort_run);
 
   chv_bt_pipe #(
-      .ROW_W(ROW_W),
-      .W_W  (W_W)
+      .ROW_W        (ROW_W),
+      .W_W          (W_W),
+      .SLOTS_W      (SLOTS_W),
+      .PERF_CYCLES_W(PERF_CYCLES_W),
+      .PERF_SLOTS_W (PERF_SLOTS_W)
   ) u_pipe (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -338,15 +341,14 @@ module chv_bt #(
       .decide_go     (decide_go),
       .decide_any    (sum_valid),
       .drop          (drop),
+      .sweep_decide  (sweep_sum),
       .rd_stall      (rd_stall),
       .pipe_adv_front(pipe_adv_front),
       .pipe_adv_back (pipe_adv_back),
       .is_valid      (is_valid),
       .is_row        (is_row),
-      .is_parity     (is_parity),
       .de_valid      (de_valid),
       .de_row        (de_row),
-      .de_parity     (de_parity),
       .de_restore    (de_restore),
       .rd_valid      (rd_valid),
       .rd_row        (rd_row),
@@ -364,7 +366,10 @@ module chv_bt #(
       .os_valid      (os_valid),
       .os_sweep_valid(os_sweep_valid),
       .os_first_row  (os_first_row),
-      .os_last_row   (os_last_row)
+      .os_last_row   (os_last_row),
+      .de_slots      (de_slots),
+      .perf_cycles   (perf_cycles),
+      .perf_slots    (perf_slots)
   );
 
   // snapshots
@@ -687,7 +692,5 @@ module chv_bt #(
 
   // performance
   assign perf_sweep = sweep_sum;
-  assign perf_cycle = is_valid & ~is_parity;
-  assign perf_slots = (de_valid & pipe_adv_front & ~de_parity) ? de_slots : {SLOTS_W{1'b0}};
 
 endmodule

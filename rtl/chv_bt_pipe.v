@@ -1,8 +1,11 @@
 `include "chv_defs.vh"
 
 module chv_bt_pipe #(
-    parameter ROW_W = 9,
-    parameter W_W   = 9
+    parameter ROW_W         = 9,
+    parameter W_W           = 9,
+    parameter SLOTS_W       = 7,
+    parameter PERF_CYCLES_W = 10,
+    parameter PERF_SLOTS_W  = 15
 ) (
     input wire clk,
     input wire rst_n,
@@ -17,6 +20,7 @@ module chv_bt_pipe #(
     input wire                   decide_go,
     input wire                   decide_any,
     input wire                   drop,
+    input wire                   sweep_decide,
 
     // pipeline control
     input  wire             rd_stall,
@@ -24,10 +28,8 @@ module chv_bt_pipe #(
     output wire             pipe_adv_back,
     output wire             is_valid,
     output wire [ROW_W-1:0] is_row,
-    output wire             is_parity,
     output wire             de_valid,
     output wire [ROW_W-1:0] de_row,
-    output wire             de_parity,
     output wire             de_restore,
     output wire             rd_valid,
     output wire [ROW_W-1:0] rd_row,
@@ -45,7 +47,12 @@ module chv_bt_pipe #(
     output wire             os_valid,
     output wire             os_sweep_valid,
     output wire             os_first_row,
-    output wire             os_last_row
+    output wire             os_last_row,
+
+    // per-sweep totals, valid with sweep_decide
+    input  wire [      SLOTS_W-1:0] de_slots,
+    output wire [PERF_CYCLES_W-1:0] perf_cycles,
+    output wire [ PERF_SLOTS_W-1:0] perf_slots
 );
 
   // issue counters
@@ -221,12 +228,78 @@ module chv_bt_pipe #(
     os_parity_reg <= pa_parity_reg;
   end
 
+  // sweep totals
+  // A record is queued when a sweep's last row leaves DE and popped at its decision. Five entries
+  // cover W = 1, where one sweep waits for its decision and DE to WB hold one sweep each.
+  localparam RECORDS = 5;
+  localparam RECORD_COUNT_W = 3;
+  localparam RECORD_W = PERF_CYCLES_W + PERF_SLOTS_W;
+
+  reg  [   PERF_CYCLES_W-1:0] span_reg;
+  reg  [   PERF_CYCLES_W-1:0] de_span_reg;
+  reg  [    PERF_SLOTS_W-1:0] slot_sum_reg;
+  reg  [RECORDS*RECORD_W-1:0] records_reg;
+  reg  [RECORDS*RECORD_W-1:0] records_next;
+  reg  [  RECORD_COUNT_W-1:0] record_count_reg;
+
+  wire [   PERF_CYCLES_W-1:0] issue_span;
+  wire                        de_leave;
+  wire [    PERF_SLOTS_W-1:0] de_slot_sum;
+  wire                        record_push;
+  wire [  RECORD_COUNT_W-1:0] record_index;
+
+  assign issue_span = is_first ? {{(PERF_CYCLES_W - 1) {1'b0}}, 1'b1} : span_reg + 1'b1;
+  assign de_leave = de_valid_reg & pipe_adv_front & ~de_parity_reg;
+  assign de_slot_sum = (de_first_reg ? {PERF_SLOTS_W{1'b0}} : slot_sum_reg) +
+      {{(PERF_SLOTS_W - SLOTS_W) {1'b0}}, de_slots};
+  assign record_push = de_leave & de_last_reg & ~drop;
+  assign record_index = record_count_reg - {{(RECORD_COUNT_W - 1) {1'b0}}, sweep_decide};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      span_reg <= {PERF_CYCLES_W{1'b0}};
+    end else if (issue_fire && is_first) begin
+      span_reg <= {{(PERF_CYCLES_W - 1) {1'b0}}, 1'b1};
+    end else if (issue_valid_reg) begin
+      span_reg <= span_reg + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pipe_adv_front) begin
+      de_span_reg <= issue_span;
+    end
+    if (de_leave) begin
+      slot_sum_reg <= de_slot_sum;
+    end
+  end
+
+  always @* begin
+    records_next = sweep_decide ? (records_reg >> RECORD_W) : records_reg;
+    if (record_push) begin
+      records_next[record_index*RECORD_W+:RECORD_W] = {de_span_reg, de_slot_sum};
+    end
+  end
+
+  always @(posedge clk) begin
+    records_reg <= records_next;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || drop) begin
+      record_count_reg <= {RECORD_COUNT_W{1'b0}};
+    end else begin
+      record_count_reg <= record_index + {{(RECORD_COUNT_W - 1) {1'b0}}, record_push};
+    end
+  end
+
+  assign perf_cycles = records_reg[PERF_SLOTS_W+:PERF_CYCLES_W];
+  assign perf_slots = records_reg[0+:PERF_SLOTS_W];
+
   assign is_valid = issue_valid_reg;
   assign is_row = issue_row_reg;
-  assign is_parity = issue_parity_reg;
   assign de_valid = de_valid_reg;
   assign de_row = de_row_reg;
-  assign de_parity = de_parity_reg;
   assign de_restore = de_valid_reg & de_restore_reg;
   assign rd_valid = rd_valid_reg;
   assign rd_row = rd_row_reg;

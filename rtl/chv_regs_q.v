@@ -81,14 +81,15 @@ module chv_regs_q #(
     input wire                     stray_pulse,
 
     // performance
-    input wire                       perf_sweep,
-    input wire                       perf_cycle,
-    input wire [$clog2(LANES+1)-1:0] perf_slots,
+    input wire                             perf_sweep,
+    input wire [    $clog2(2*W_MAX+2)-1:0] perf_cycles,
+    input wire [$clog2(LANES*W_MAX+1)-1:0] perf_slots,
 
     output wire irq
 );
 
-  localparam SLOTS_W = $clog2(LANES + 1);
+  localparam PERF_CYCLES_W = $clog2(2 * W_MAX + 2);
+  localparam PERF_SLOTS_W = $clog2(LANES * W_MAX + 1);
   localparam QUEUE_DEPTH = `CHV_JOBQ_DEPTH;
   localparam QUEUE_PTR_W = 2;
   localparam QUEUE_COUNT_W = 3;
@@ -685,9 +686,11 @@ module chv_regs_q #(
       cnt_failed_reg <= cnt_failed_reg + {{(CNT_W - 1) {1'b0}}, irq_set[`CHV_IRQ_ERROR]};
       cnt_stray_reg <= cnt_stray_reg + {{(CNT_W - 1) {1'b0}}, stray_pulse};
       cnt_refused_reg <= cnt_refused_reg + {{(CNT_W - 1) {1'b0}}, irq_set[`CHV_IRQ_REFUSED]};
-      perf_sweeps_reg <= perf_sweeps_reg + {{(CNT_W - 1) {1'b0}}, perf_sweep};
-      perf_cycles_reg <= perf_cycles_reg + {{(CNT_W - 1) {1'b0}}, perf_cycle};
-      perf_slots_reg <= perf_slots_reg + {{(CNT_W - SLOTS_W) {1'b0}}, perf_slots};
+      if (perf_sweep) begin
+        perf_sweeps_reg <= perf_sweeps_reg + 1'b1;
+        perf_cycles_reg <= perf_cycles_reg + {{(CNT_W - PERF_CYCLES_W) {1'b0}}, perf_cycles};
+        perf_slots_reg  <= perf_slots_reg + {{(CNT_W - PERF_SLOTS_W) {1'b0}}, perf_slots};
+      end
     end
   end
 

@@ -81,6 +81,8 @@ module chv_top #(
   `include "chv_params.vh"
 
   localparam SLOTS_W = $clog2(LANES + 1);
+  localparam PERF_CYCLES_W = $clog2(2 * W_MAX + 2);
+  localparam PERF_SLOTS_W = $clog2(LANES * W_MAX + 1);
 
   // code commit and committed dimensions
   wire                          commit_req;
@@ -158,8 +160,8 @@ module chv_top #(
 
   // performance
   wire                          perf_sweep;
-  wire                          perf_cycle;
-  wire [           SLOTS_W-1:0] perf_slots;
+  wire [     PERF_CYCLES_W-1:0] perf_cycles;
+  wire [      PERF_SLOTS_W-1:0] perf_slots;
 
   // sweep pipeline control
   wire                          pipe_adv_front;
@@ -317,7 +319,7 @@ module chv_top #(
       .result_err          (result_err),
       .stray_pulse         (stray_pulse),
       .perf_sweep          (perf_sweep),
-      .perf_cycle          (perf_cycle),
+      .perf_cycles         (perf_cycles),
       .perf_slots          (perf_slots),
       .irq                 (irq)
   );
@@ -657,7 +659,7 @@ module chv_top #(
       .res_sweeps          (res_sweeps),
       .result_done         (result_done),
       .perf_sweep          (perf_sweep),
-      .perf_cycle          (perf_cycle),
+      .perf_cycles         (perf_cycles),
       .perf_slots          (perf_slots)
   );
 

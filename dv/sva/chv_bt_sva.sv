@@ -1,66 +1,76 @@
 module chv_bt_sva #(
-    parameter ROW_W     = 9,
-    parameter SLOTS_W   = 7,
-    parameter SNAPSHOTS = 4,
-    parameter SNAP_W    = 2
+    parameter ROW_W         = 9,
+    parameter W_W           = 9,
+    parameter SLOTS_W       = 7,
+    parameter PERF_CYCLES_W = 10,
+    parameter PERF_SLOTS_W  = 15,
+    parameter SNAPSHOTS     = 4,
+    parameter SNAP_W        = 2
 ) (
-    input               clk,
-    input               rst_n,
-    input               job_start,
-    input               run_active,
-    input               run_decoding,
-    input               result_done,
-    input               abort_run,
-    input               pipe_adv_front,
-    input               pipe_adv_back,
-    input               rd_stall,
-    input               wb_hold,
-    input               drop,
-    input               decide_go,
-    input               is_valid,
-    input               is_parity,
-    input [  ROW_W-1:0] is_row,
-    input               de_valid,
-    input [  ROW_W-1:0] de_row,
-    input               rd_valid,
-    input [  ROW_W-1:0] rd_row,
-    input               rd_parity,
-    input               sc_valid,
-    input               wb_valid,
-    input [  ROW_W-1:0] wb_row,
-    input               wb_first,
-    input               wb_parity,
-    input               pa_valid,
-    input               os_valid,
-    input               sum_valid,
-    input               running,
-    input               pass_active,
-    input               copy_last,
-    input               copy_best_post,
-    input               copy_best_last,
-    input               prior_rd_en,
-    input               init_wr_en,
-    input               res_valid,
-    input               res_ready,
-    input [        7:0] run_limit,
-    input               sweep_start,
-    input [SLOTS_W-1:0] perf_slots,
-    input               boundary,
-    input               snap_read,
-    input               snap_write,
-    input [ SNAP_W-1:0] read_slot,
-    input [ SNAP_W-1:0] write_slot,
-    input               capture_reg,
-    input               restore_sweep,
-    input               working_capture,
-    input [        2:0] depth,
-    input [       15:0] budget,
-    input [       15:0] trials,
-    input               trial_go,
-    input               search_busy,
-    input [ SNAP_W-1:0] level,
-    input               list_valid,
-    input [        2:0] saves_owed
+    input                     clk,
+    input                     rst_n,
+    input                     job_start,
+    input                     run_active,
+    input                     run_decoding,
+    input                     result_done,
+    input                     abort_run,
+    input                     pipe_adv_front,
+    input                     pipe_adv_back,
+    input                     rd_stall,
+    input                     wb_hold,
+    input                     drop,
+    input                     decide_go,
+    input                     is_valid,
+    input                     is_parity,
+    input [          W_W-1:0] code_w,
+    input [        ROW_W-1:0] is_row,
+    input                     de_valid,
+    input [        ROW_W-1:0] de_row,
+    input                     de_parity,
+    input [      SLOTS_W-1:0] de_slots,
+    input                     rd_valid,
+    input [        ROW_W-1:0] rd_row,
+    input                     rd_parity,
+    input                     sc_valid,
+    input                     wb_valid,
+    input [        ROW_W-1:0] wb_row,
+    input                     wb_first,
+    input                     wb_parity,
+    input                     pa_valid,
+    input                     os_valid,
+    input                     sum_valid,
+    input                     running,
+    input                     pass_active,
+    input                     copy_last,
+    input                     copy_best_post,
+    input                     copy_best_last,
+    input                     prior_rd_en,
+    input                     init_wr_en,
+    input                     res_valid,
+    input                     res_ready,
+    input [              7:0] run_limit,
+    input                     sweep_start,
+    input                     perf_sweep,
+    input [PERF_CYCLES_W-1:0] perf_cycles,
+    input [ PERF_SLOTS_W-1:0] perf_slots,
+    input                     record_push,
+    input [              2:0] record_count,
+    input                     boundary,
+    input                     snap_read,
+    input                     snap_write,
+    input [       SNAP_W-1:0] read_slot,
+    input [       SNAP_W-1:0] write_slot,
+    input                     capture_reg,
+    input                     restore_sweep,
+    input                     working_capture,
+    input [              2:0] depth,
+    input [             15:0] budget,
+    input [             15:0] trials,
+    input                     trial_go,
+    input                     search_busy,
+    input [       SNAP_W-1:0] level,
+    input                     list_valid,
+    input [              2:0] saves_owed
 );
 
   // sweep bookkeeping of the running job
@@ -93,6 +103,52 @@ module chv_bt_sva #(
       run_sweeps_issued <= 0;
     end else begin
       run_sweeps_issued <= run_sweeps_issued + first_issue;
+    end
+  end
+
+  // per-sweep totals, indexed by sweep number modulo 8
+  int unsigned cycle_now;
+  int unsigned sweeps_started;
+  int unsigned sweeps_ended;
+  int unsigned sweeps_decoded;
+  int unsigned sweeps_reported;
+  int unsigned first_issue_cycle[8];
+  int unsigned last_issue_cycle[8];
+  int unsigned slot_total[8];
+
+  wire row_issue = is_valid & pipe_adv_front & ~is_parity & ~drop;
+  wire row_decode = de_valid & pipe_adv_front & ~de_parity & ~drop;
+  wire [2:0] report_index = sweeps_reported[2:0];
+  wire [31:0] expected_cycles = last_issue_cycle[report_index] - first_issue_cycle[report_index] + 1;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cycle_now <= 0;
+    end else begin
+      cycle_now <= cycle_now + 1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || drop) begin
+      sweeps_started  <= 0;
+      sweeps_ended    <= 0;
+      sweeps_decoded  <= 0;
+      sweeps_reported <= 0;
+    end else begin
+      if (row_issue && is_row == 0) begin
+        first_issue_cycle[sweeps_started%8] <= cycle_now;
+        sweeps_started <= sweeps_started + 1;
+      end
+      if (row_issue && is_row == code_w - 1) begin
+        last_issue_cycle[sweeps_ended%8] <= cycle_now;
+        sweeps_ended <= sweeps_ended + 1;
+      end
+      if (row_decode) begin
+        slot_total[sweeps_decoded%8] <= (de_row == 0 ? 0 : slot_total[sweeps_decoded%8]) + de_slots;
+        if (de_row == code_w - 1) sweeps_decoded <= sweeps_decoded + 1;
+      end
+      sweeps_reported <= sweeps_reported + perf_sweep;
     end
   end
 
@@ -284,9 +340,32 @@ module chv_bt_sva #(
   init_write_follows_read :
   assert property (@(posedge clk) disable iff (!rst_n) init_wr_en |-> $past(prior_rd_en));
 
-  slots_only_on_rows :
+  // performance totals
+  perf_at_sweep_decisions :
+  assert property (@(posedge clk) disable iff (!rst_n) perf_sweep == sweep_decision);
+
+  perf_sweep_fully_decoded :
+  assert property (@(posedge clk) disable iff (!rst_n) perf_sweep |-> sweeps_reported < sweeps_decoded);
+
+  perf_slots_sum_rows :
   assert property (@(posedge clk) disable iff (!rst_n)
-      perf_slots != 0 |-> de_valid && pipe_adv_front);
+      perf_sweep |-> perf_slots == slot_total[report_index]);
+
+  perf_cycles_span_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) perf_sweep |-> perf_cycles == expected_cycles);
+
+  perf_cycles_cover_rows :
+  assert property (@(posedge clk) disable iff (!rst_n) perf_sweep |-> perf_cycles >= code_w);
+
+  sweeps_in_flight_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) sweeps_started - sweeps_reported < 8);
+
+  record_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      record_push && !perf_sweep |-> record_count < 5);
+
+  record_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) perf_sweep |-> record_count != 0);
 
   // coverage of the short-table cases
   hold_cover :
@@ -301,16 +380,22 @@ module chv_bt_sva #(
   working_base_cover :
   cover property (@(posedge clk) disable iff (!rst_n) snap_write && restore_sweep == 0 && trials != 0);
 
+  deep_record_queue_cover :
+  cover property (@(posedge clk) disable iff (!rst_n) record_count >= 3);
+
   abort_cover :
   cover property (@(posedge clk) disable iff (!rst_n) abort_run && running);
 
 endmodule
 
 bind chv_bt chv_bt_sva #(
-    .ROW_W    (ROW_W),
-    .SLOTS_W  (SLOTS_W),
-    .SNAPSHOTS(SNAPSHOTS),
-    .SNAP_W   (SNAP_W)
+    .ROW_W        (ROW_W),
+    .W_W          (W_W),
+    .SLOTS_W      (SLOTS_W),
+    .PERF_CYCLES_W(PERF_CYCLES_W),
+    .PERF_SLOTS_W (PERF_SLOTS_W),
+    .SNAPSHOTS    (SNAPSHOTS),
+    .SNAP_W       (SNAP_W)
 ) u_bt_sva (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -326,10 +411,13 @@ bind chv_bt chv_bt_sva #(
     .drop           (drop),
     .decide_go      (decide_go),
     .is_valid       (is_valid),
-    .is_parity      (is_parity),
+    .is_parity      (u_pipe.issue_parity_reg),
+    .code_w         (code_w),
     .is_row         (is_row),
     .de_valid       (de_valid),
     .de_row         (de_row),
+    .de_parity      (u_pipe.de_parity_reg),
+    .de_slots       (de_slots),
     .rd_valid       (rd_valid),
     .rd_row         (rd_row),
     .rd_parity      (rd_parity),
@@ -352,7 +440,11 @@ bind chv_bt chv_bt_sva #(
     .res_ready      (res_ready),
     .run_limit      (run_limit_reg),
     .sweep_start    (sweep_start),
+    .perf_sweep     (perf_sweep),
+    .perf_cycles    (perf_cycles),
     .perf_slots     (perf_slots),
+    .record_push    (u_pipe.record_push),
+    .record_count   (u_pipe.record_count_reg),
     .boundary       (searching || state_reg == ST_PRIOR || state_reg == ST_LAUNCH),
     .snap_read      (snap_read),
     .snap_write     (snap_write),

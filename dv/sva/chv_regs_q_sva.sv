@@ -1,35 +1,45 @@
-module chv_regs_q_sva (
-    input        clk,
-    input        rst_n,
-    input        s_axil_awvalid,
-    input        s_axil_awready,
-    input        s_axil_wvalid,
-    input        s_axil_wready,
-    input [ 1:0] s_axil_bresp,
-    input        s_axil_bvalid,
-    input        s_axil_bready,
-    input        s_axil_arvalid,
-    input        s_axil_arready,
-    input [31:0] s_axil_rdata,
-    input [ 1:0] s_axil_rresp,
-    input        s_axil_rvalid,
-    input        s_axil_rready,
-    input        aw_have,
-    input        w_have,
-    input        irq,
-    input        commit_req,
-    input        commit_done,
-    input        jobs_active,
-    input        jobq_push,
-    input [ 1:0] jobq_push_slot,
-    input        job_start,
-    input [ 1:0] jobq_head_slot,
-    input [ 2:0] queue_count,
-    input        abort_queued,
-    input [ 1:0] abort_slot,
-    input [ 3:0] compl_count,
-    input        compl_pop,
-    input        result_done
+module chv_regs_q_sva #(
+    parameter PERF_CYCLES_W = 10,
+    parameter PERF_SLOTS_W  = 15
+) (
+    input                     clk,
+    input                     rst_n,
+    input                     s_axil_awvalid,
+    input                     s_axil_awready,
+    input                     s_axil_wvalid,
+    input                     s_axil_wready,
+    input [              1:0] s_axil_bresp,
+    input                     s_axil_bvalid,
+    input                     s_axil_bready,
+    input                     s_axil_arvalid,
+    input                     s_axil_arready,
+    input [             31:0] s_axil_rdata,
+    input [              1:0] s_axil_rresp,
+    input                     s_axil_rvalid,
+    input                     s_axil_rready,
+    input                     aw_have,
+    input                     w_have,
+    input                     irq,
+    input                     commit_req,
+    input                     commit_done,
+    input                     jobs_active,
+    input                     jobq_push,
+    input [              1:0] jobq_push_slot,
+    input                     job_start,
+    input [              1:0] jobq_head_slot,
+    input [              2:0] queue_count,
+    input                     abort_queued,
+    input [              1:0] abort_slot,
+    input [              3:0] compl_count,
+    input                     compl_pop,
+    input                     result_done,
+    input                     cnt_clear,
+    input                     perf_sweep,
+    input [PERF_CYCLES_W-1:0] perf_cycles,
+    input [ PERF_SLOTS_W-1:0] perf_slots,
+    input [             31:0] perf_sweeps_count,
+    input [             31:0] perf_cycles_count,
+    input [             31:0] perf_slots_count
 );
 
   // slots holding a job that was pushed and not yet popped
@@ -153,6 +163,30 @@ module chv_regs_q_sva (
   compl_pop_not_empty :
   assert property (@(posedge clk) disable iff (!rst_n) compl_pop |-> compl_count != 0);
 
+  // performance counters move only with a sweep report
+  perf_counters_add_report :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      perf_sweep && !cnt_clear |=> perf_sweeps_count == $past(
+      perf_sweeps_count
+  ) + 1 && perf_cycles_count == $past(
+      perf_cycles_count
+  ) + $past(
+      perf_cycles
+  ) && perf_slots_count == $past(
+      perf_slots_count
+  ) + $past(
+      perf_slots
+  ));
+
+  perf_counters_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !perf_sweep && !cnt_clear |=> $stable(
+      perf_sweeps_count
+  ) && $stable(
+      perf_cycles_count
+  ) && $stable(
+      perf_slots_count
+  ));
+
   full_queue_cover :
   cover property (@(posedge clk) disable iff (!rst_n) queue_count == 3'd4);
 
@@ -161,36 +195,46 @@ module chv_regs_q_sva (
 
 endmodule
 
-bind chv_regs_q chv_regs_q_sva u_regs_q_sva (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .s_axil_awvalid(s_axil_awvalid),
-    .s_axil_awready(s_axil_awready),
-    .s_axil_wvalid (s_axil_wvalid),
-    .s_axil_wready (s_axil_wready),
-    .s_axil_bresp  (s_axil_bresp),
-    .s_axil_bvalid (s_axil_bvalid),
-    .s_axil_bready (s_axil_bready),
-    .s_axil_arvalid(s_axil_arvalid),
-    .s_axil_arready(s_axil_arready),
-    .s_axil_rdata  (s_axil_rdata),
-    .s_axil_rresp  (s_axil_rresp),
-    .s_axil_rvalid (s_axil_rvalid),
-    .s_axil_rready (s_axil_rready),
-    .aw_have       (aw_have_reg),
-    .w_have        (w_have_reg),
-    .irq           (irq),
-    .commit_req    (commit_req),
-    .commit_done   (commit_done),
-    .jobs_active   (jobs_active),
-    .jobq_push     (jobq_push),
-    .jobq_push_slot(jobq_push_slot),
-    .job_start     (job_start),
-    .jobq_head_slot(jobq_head_slot),
-    .queue_count   (queue_count_reg),
-    .abort_queued  (abort_queued),
-    .abort_slot    (abort_slot),
-    .compl_count   (compl_count_reg),
-    .compl_pop     (compl_pop),
-    .result_done   (result_done)
+bind chv_regs_q chv_regs_q_sva #(
+    .PERF_CYCLES_W(PERF_CYCLES_W),
+    .PERF_SLOTS_W (PERF_SLOTS_W)
+) u_regs_q_sva (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .s_axil_awvalid   (s_axil_awvalid),
+    .s_axil_awready   (s_axil_awready),
+    .s_axil_wvalid    (s_axil_wvalid),
+    .s_axil_wready    (s_axil_wready),
+    .s_axil_bresp     (s_axil_bresp),
+    .s_axil_bvalid    (s_axil_bvalid),
+    .s_axil_bready    (s_axil_bready),
+    .s_axil_arvalid   (s_axil_arvalid),
+    .s_axil_arready   (s_axil_arready),
+    .s_axil_rdata     (s_axil_rdata),
+    .s_axil_rresp     (s_axil_rresp),
+    .s_axil_rvalid    (s_axil_rvalid),
+    .s_axil_rready    (s_axil_rready),
+    .aw_have          (aw_have_reg),
+    .w_have           (w_have_reg),
+    .irq              (irq),
+    .commit_req       (commit_req),
+    .commit_done      (commit_done),
+    .jobs_active      (jobs_active),
+    .jobq_push        (jobq_push),
+    .jobq_push_slot   (jobq_push_slot),
+    .job_start        (job_start),
+    .jobq_head_slot   (jobq_head_slot),
+    .queue_count      (queue_count_reg),
+    .abort_queued     (abort_queued),
+    .abort_slot       (abort_slot),
+    .compl_count      (compl_count_reg),
+    .compl_pop        (compl_pop),
+    .result_done      (result_done),
+    .cnt_clear        (wr_cnt_clear),
+    .perf_sweep       (perf_sweep),
+    .perf_cycles      (perf_cycles),
+    .perf_slots       (perf_slots),
+    .perf_sweeps_count(perf_sweeps_reg),
+    .perf_cycles_count(perf_cycles_reg),
+    .perf_slots_count (perf_slots_reg)
 );
