@@ -132,8 +132,12 @@ Port                   Dir   Width  Function
 Register interface (s_axil)
 ---------------------------
 
-The register port takes one transaction at a time. A write is performed when
-both its address and data have been accepted, and its response follows. Bits
+The register port accepts a read address and a write address and data
+independently, one of each at a time, and performs one transaction at a
+time. When a read and a write are both waiting, the read is performed
+first. A write is performed when both its address and data have been
+accepted, and its response follows. No ready or valid output of any port
+depends combinationally on an input of that port. Bits
 ``[1:0]`` of an address are ignored. A read or write of an offset that is not
 in the map gets ``SLVERR`` (read data zero). A write to a read-only register
 is ignored and gets ``OKAY``. A write-only register reads as zero.
@@ -644,10 +648,10 @@ Performance counters
 The counters cover completed sweeps only, so rows issued behind a sweep that
 ends the job are not counted. For every sweep whose boundary decision is
 made, ``PERF_SWEEPS`` adds one, ``PERF_SLOTS`` adds the active slots of its
-W rows (the table's edge count), and ``PERF_CYCLES`` adds the cycles from the
-issue of its first row to the issue of its last row, plus one for the
-boundary. Stall and hold cycles inside that span are counted. The parity-only
-pass is not counted. The lane utilization per iteration of a run is
+W rows (the table's edge count), and ``PERF_CYCLES`` adds the cycles from
+the issue of its first row through the issue of its last row, which is W
+when no row stalls. Stall and hold cycles inside that span are counted. The
+parity-only pass is not counted. The lane utilization per iteration of a run is
 ``PERF_SLOTS / (LANES * PERF_CYCLES)``, and ``PERF_SLOTS`` equals
 ``PERF_SWEEPS`` times the edge count for one committed table.
 

@@ -116,8 +116,8 @@ cycle bound                the bound of the specification section "Cycle
                            less the cycles with ``m_axis`` stalled
 counters                   ``CNT_JOBS`` and ``CNT_FAILED`` equal to the jobs
                            and failures of a case, ``PERF_SWEEPS`` equal to
-                           the sum of the jobs' sweeps, ``PERF_SLOTS`` at
-                           least sweeps times edges
+                           the sum of the jobs' sweeps, ``PERF_SLOTS`` equal
+                           to that sum times the edge count
 abort                      the header of a job aborted while decoding within
                            ``2 * IC`` cycles of the ``ABORT`` write
 =========================  ====================================================
@@ -197,8 +197,10 @@ Test                    Purpose
                         settings out of range, a submit into a full queue,
                         short, long and miscounted syndrome packets, a stray
                         tag, a packet for a younger job, an abort of a
-                        waiting job, a syndrome timeout, completion records
-                        and interrupt bits, unsupported bursts
+                        waiting job, a syndrome timeout, completion records,
+                        interrupt bits and ``irq``, table and prior writes
+                        and a commit request while a job waits, unsupported
+                        bursts
 ``abort_decoding``      aborts at random points of long jobs, compared with
                         the model stopped at the sweep that the header
                         reports
@@ -246,10 +248,6 @@ failure-rate ratio       hardware over floating-point syndrome failure rate,
                          the jobs file and the results file
 =======================  =====================================================
 
-Note that ``PERF_SLOTS`` also counts rows issued after the end of a job's
-last sweep, before the decision stops the issue. The utilization measured
-from the counters is therefore slightly higher than the useful utilization.
-
 Coverage
 --------
 
@@ -285,3 +283,172 @@ The model takes the readings below where the specification leaves room.
 * The checks per row (``CPW``) are 16 in the large build and 4 in the small
   build. The shared header does not carry them, so the testbench sets them
   itself.
+
+Formal proofs
+-------------
+
+The job queue of ``chv_regs_q`` and the search controller
+``chv_bt_search`` are proved with SymbiYosys in the small build. Each proof
+has a harness module in ``formal/`` that instantiates the unit, leaves every
+input free within the assumptions listed below and holds the properties.
+Yosys accepts no SVA sequences or implications, so every assumption and
+property is a clocked ``assert property`` (or ``assume property``) of one
+expression, written as ``!A || B`` where an implication is meant. The
+harnesses read internal registers of the unit by hierarchical name. The
+reader refuses a variable index into a memory of another module, so each
+queue slot is copied into the harness with a constant index. In both
+harnesses ``rst_n`` is low in the first cycle and free afterwards.
+
+``make formal`` runs four tasks for each proof and fails unless every task
+passes. A failed assertion, a failed induction step, an unreached cover
+statement, a time-out (240 s per task) and a missing tool are all failures.
+
+=========  ==================  ==============  ===============================
+Task       Engine              Depth           Purpose
+=========  ==================  ==============  ===============================
+``prove``  smtbmc with Yices   8               unbounded proof by k-induction
+``pdr``    ABC ``pdr``         unbounded       second unbounded proof, which
+                                               finds its own invariants
+``bmc``    ABC ``bmc3``        24 (queue),     counterexample trace for a
+                               32 (search)     fault deeper than the
+                                               induction depth
+``cover``  smtbmc with Yices   24 (queue),     every cover statement reached
+                               40 (search)
+=========  ==================  ==============  ===============================
+
+Job queue
+~~~~~~~~~
+
+The register port, the commit inputs, the result inputs and the performance
+inputs are free. The assumptions are:
+
+* the AXI4-Lite master keeps ``AWVALID``, ``WVALID`` and ``ARVALID`` high
+  with a stable address, data and strobe until the handshake, and drives
+  them low during reset,
+* ``run_active`` is high from the cycle after ``job_start`` to the cycle of
+  ``result_done``,
+* ``job_start`` only while ``jobq_valid`` is high and ``run_active`` is low,
+* ``result_done`` and ``run_decoding`` only while ``run_active`` is high.
+
+One submit is followed. A free input ``watch_pick`` selects the submit in
+any cycle in which ``jobq_push`` is high, and the harness records its slot,
+its tag, the settings and submit error written into the slot, and the number
+of older jobs still queued. Each pop while the job waits lowers that number
+by one. After the job is popped the harness notes whether its slot has been
+filled again.
+
+==============================  ==============================================
+Property                        Statement
+==============================  ==============================================
+``count_at_most_depth``         the queue count never exceeds 4, which also
+                                rules out an underflow wrapping to 7
+``count_matches_pointers``      tail minus head (modulo 4) equals the count
+                                (modulo 4)
+``valid_when_not_empty``        ``jobq_valid`` is high exactly when the count
+                                is not zero
+``no_push_when_full``           ``jobq_push`` never occurs with 4 jobs queued
+``push_at_tail``                ``jobq_push_slot`` is the head slot plus the
+                                count
+``watch_inside_queue``          the followed job has fewer older jobs than the
+                                count
+``watch_slot_from_head``        its slot is the head slot plus the number of
+                                older jobs
+``watch_not_overwritten``       no push writes its slot while it waits
+``watch_entry_kept``            the tag, settings and error code in its slot
+                                equal the recorded ones while it waits
+``older_jobs_first``            its slot is not at the head while older jobs
+                                remain
+``watch_presented``             with no older job left, it is at the head with
+                                ``jobq_valid`` high and every ``jobq_head_*``
+                                field equal to the recorded value
+``watch_popped_once``           after its pop, its slot is never at the head
+                                again until the slot is filled by a new submit
+``popped_slot_free``            after its pop, its slot lies outside the
+                                queued range until the slot is filled again
+``abort_flag_named``            its aborted flag is set only after an
+                                ``ABORT`` write naming its tag
+``deferred_abort_named``        a deferred abort with its tag implies that the
+                                ``ABORT`` write was seen
+==============================  ==============================================
+
+The covers reach a pop of a job without submit error, the followed job as
+the youngest of a full queue, an aborted job at the head and a refilled slot
+at the head.
+
+Search controller
+~~~~~~~~~~~~~~~~~
+
+The harness uses ``SNAPSHOTS`` 2. The assumptions are:
+
+* depth is 1 to 2 and the budget is 1 to 8, and both change only in the
+  cycle of ``job_start`` or the cycle after it,
+* ``save_en`` only with ``save_level`` below 2, ``save_count`` at most 4 and
+  ``saves_done`` low,
+* ``search_begin`` at most once between two job starts,
+* ``trial_end`` only between ``trial_go`` and the end of that trial.
+
+``stop``, ``trial_best``, ``begin_u``, ``trial_best_u`` and ``save_var``
+are free.
+``saves_done`` and ``trial_end`` are not forced to arrive, so the time
+spent waiting for them is not bounded by the proof.
+
+==============================  ==============================================
+Property                        Statement
+==============================  ==============================================
+``trials_match_starts``         ``trials`` equals the number of ``trial_go``
+                                pulses since the job start
+``trials_within_budget``        that number never exceeds the budget
+``start_below_budget``          ``trial_go`` occurs only while the number is
+                                below the budget
+``one_outcome``                 ``trial_go`` and ``search_over`` are never
+                                high together
+``decision_within_levels``      a decision (pop state with ``stop`` low) ends
+                                with ``trial_go`` or ``search_over`` within
+                                2 cycles, one pop per level
+``nothing_after_over``          after ``search_over`` no further ``trial_go``
+                                or ``search_over`` occurs in the job
+``over_needs_begin``            neither occurs before ``search_begin``
+``level_below_depth``           ``level`` is always below the depth
+``busy_only_in_search``         the controller leaves idle only between
+                                ``search_begin`` and ``search_over``
+``running_only_in_trial``       the run state matches the harness view of a
+                                trial in progress
+``pops_left``                   in the pop state the level plus the pops
+                                already made is below 2
+``push_has_room``               a pending push always has room below the
+                                depth
+==============================  ==============================================
+
+Together these give the termination bound. Every trial is counted, no trial
+starts once the budget is spent, and every decision ends within one cycle
+per level. The search therefore reaches ``search_over`` and the idle state
+after at most budget trials, provided that every trial ends and the list
+saves complete. The covers reach a search that spends a budget of 8, a
+search that ends with level 0 exhausted before the budget and a trial at
+level 1.
+
+Results
+~~~~~~~
+
+=================  =========  ===========  ========
+Proof              Task       Result       Time (s)
+=================  =========  ===========  ========
+job queue          prove      pass         7
+job queue          pdr        pass         32
+job queue          bmc        pass         9
+job queue          cover      all reached  3
+search controller  prove      pass         1
+search controller  pdr        pass         1
+search controller  bmc        pass         1
+search controller  cover      all reached  15
+=================  =========  ===========  ========
+
+All eight tasks take about 75 s on two cores.
+
+Each property set was checked against hand-made faults in a copy of the
+unit. The ``bmc`` task found every one: a head that does not advance, a push
+into a full queue, a count that misses a simultaneous push and pop, a slot
+overwritten by a register write, a corrupted seed, an abort marking the
+wrong slot, an off-by-one budget test, a trial start that ignores the
+budget, a pop that does not lower the level, a push without room, a missing
+end on a spent budget and a trial that is not counted.
