@@ -7,7 +7,7 @@ TEST_ARGS ?=
 
 export SIM SIM_COMPILE SIM_RUN PYTHON
 
-.PHONY: lint elab synth cases test clean
+.PHONY: lint elab synth cases test mutants formal clean
 
 lint: $(addprefix lint-,$(BUILDS))
 
@@ -36,6 +36,27 @@ cases:
 test:
 	$(call check_tools,$(SIM_TOOLS))
 	$(PYTHON) dv/run_tests.py $(TEST_ARGS)
+
+mutants:
+	$(call check_tools,$(SIM_TOOLS))
+	dv/mutants/run.sh $(MUTANTS)
+
+FORMAL_DIR ?= build/formal
+FORMAL_PROOFS = chv_regs_q chv_bt_search
+FORMAL_TASKS = prove pdr bmc cover
+
+formal:
+	$(call check_tools,sby yosys yosys-abc yices-smt2)
+	@mkdir -p $(FORMAL_DIR)
+	@for proof in $(FORMAL_PROOFS); do \
+	  for task in $(FORMAL_TASKS); do \
+	    log=$(FORMAL_DIR)/$${proof}_$$task.log; \
+	    sby -f -d $(FORMAL_DIR)/$${proof}_$$task formal/$$proof.sby $$task >$$log 2>&1; \
+	    status=$$?; \
+	    echo "$$proof $$task: $$(grep -h 'DONE (' $$log | tail -n 1 | sed 's/.*DONE/DONE/')"; \
+	    [ $$status -eq 0 ] || { echo "formal proof failed, see $$log" >&2; exit 1; }; \
+	  done; \
+	done
 
 rtl/chv_%.f:
 	@echo "file list $@ is missing" >&2

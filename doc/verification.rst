@@ -433,17 +433,17 @@ Results
 =================  =========  ===========  ========
 Proof              Task       Result       Time (s)
 =================  =========  ===========  ========
-job queue          prove      pass         7
-job queue          pdr        pass         32
-job queue          bmc        pass         9
-job queue          cover      all reached  3
-search controller  prove      pass         1
-search controller  pdr        pass         1
-search controller  bmc        pass         1
-search controller  cover      all reached  15
+job queue          prove      pass         4
+job queue          pdr        pass         29
+job queue          bmc        pass         11
+job queue          cover      all reached  2
+search controller  prove      pass         < 1
+search controller  pdr        pass         < 1
+search controller  bmc        pass         < 1
+search controller  cover      all reached  11
 =================  =========  ===========  ========
 
-All eight tasks take about 75 s on two cores.
+All eight tasks take about 65 s on two cores.
 
 Each property set was checked against hand-made faults in a copy of the
 unit. The ``bmc`` task found every one: a head that does not advance, a push
