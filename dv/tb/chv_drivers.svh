@@ -176,7 +176,7 @@ class chv_axi_master;
     lock.put();
   endtask
 
-  // reads are unsupported: every beat must be zero with SLVERR
+  // reads are unsupported, so every beat must be zero with SLVERR
   task automatic read(bit [19:0] addr, int beats, output int bad);
     bit [3:0] id = chv_code_gen::pick(0, 15);
     int count = 0;

@@ -91,6 +91,7 @@ class chv_coverage;
     hit($sformatf("status %0d error %02h", res.status, res.err));
     if (res.status != ST_REJECTED) hit($sformatf("norm %0d", norm));
     if (stalled && res.has_corr) hit("backpressure during correction");
+    if (res.trials > 0) hit(res.status == ST_SUCCESS ? "search found a correction" : "search ran without success");
   endfunction
 
   function void packet(int outcome, int beats);
@@ -310,7 +311,7 @@ class chv_env;
     cov.commit(fault);
   endtask
 
-  // submit with the job's own settings; returns null when the queue refused it
+  // submit with the job's own settings, exp stays null after a refused submit
   task automatic submit(chv_job job, output chv_expect exp, input bit expect_refusal = 0);
     int unsigned performed;
     bit [1:0] resp;
@@ -351,6 +352,7 @@ class chv_env;
   task automatic send_syndrome(chv_expect exp, bit s[]);
     chv_packet packet = new(exp.job.tag, s, code.m);
     attach_syndrome(exp, s, packet);
+    cov.packet(0, packet.words.size());
   endtask
 
   task automatic drain(int limit_cycles = 200000);
@@ -476,6 +478,7 @@ class chv_env;
       chv_log::error($sformatf("job %0d tag %0d: aborted header %0d cycles after the abort write, limit %0d",
                                exp.index, got.tag, first_beat_cycle - exp.abort_cycle, 2 * exp.code.ic()));
     cov.job(got, exp.job.norm, stalled_now);
+    if (want.deepest > 0) cov.hit($sformatf("search pushed level %0d", want.deepest));
     if (results_fd != 0 && exp.fixed == null)
       write_result(exp.index, got);
     last_result_cycle = ctl.cycle;

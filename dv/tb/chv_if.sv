@@ -2,6 +2,7 @@
 
 interface chv_ctl_if (input logic clk);
   logic rst_n;
+  logic irq;
   int unsigned cycle;
   int unsigned stalls;
 endinterface

@@ -392,6 +392,7 @@ class chv_model;
         if (trial_best != null && levels.size() < job.depth) begin
           trial_best.pushed_by = variable;
           levels.push_back(trial_best);
+          if (levels.size() - 1 > res.deepest) res.deepest = levels.size() - 1;
         end
       end
     end

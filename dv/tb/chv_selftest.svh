@@ -1,116 +1,4 @@
-// second, recursive form of the job flow, used only to cross-check chv_model::decode
-class chv_search_ref;
-  chv_model model;
-  chv_job job;
-  chv_result res;
-  int sweeps;
-  int min_u;
-  bit best[];
-  bit plain_last;
-  int path[$];
-
-  function new(chv_model model);
-    this.model = model;
-  endfunction
-
-  // one sweep and its decision, returns 1 when the job ended
-  function bit step(bit plain);
-    bit previous[];
-    previous = model.hard;
-    sweeps++;
-    model.sweep(sweeps == 1, job.norm, job.window, job.search_on());
-    if (sweeps > 1 && model.sweep_x == 0) begin
-      res.status = ST_SUCCESS;
-      res.iterations = plain_last ? sweeps - 1 : job.max_iter;
-      res.set_corr(previous, model.code.n);
-      return 1;
-    end
-    if (model.sweep_u == 0) begin
-      res.status = ST_SUCCESS;
-      res.iterations = plain ? sweeps : job.max_iter;
-      res.set_corr(model.hard, model.code.n);
-      return 1;
-    end
-    if (model.sweep_u < min_u) begin
-      min_u = model.sweep_u;
-      best = model.hard;
-    end
-    plain_last = plain;
-    return 0;
-  endfunction
-
-  function bit explore(chv_snapshot base, int level);
-    foreach (base.cands[c]) begin
-      int variable = base.cands[c];
-      int trial_min = base.u;
-      chv_snapshot pushed = null;
-      if (res.trials >= job.budget) return 0;
-      res.trials++;
-      model.forced.delete();
-      foreach (path[i]) model.forced[path[i]] = 1;
-      model.forced[variable] = 1;
-      model.restore(base);
-      model.post[variable] = chv_model::sat8(base.post[variable] + (base.post[variable] < 0 ? 31 : -31) -
-                                             model.prior[variable]);
-      for (int t = 0; t < job.trial_iter; t++) begin
-        if (step(0)) return 1;
-        if (model.sweep_u < trial_min) begin
-          trial_min = model.sweep_u;
-          model.rank_offers(job.k);
-          pushed = model.save(model.sweep_u);
-        end
-      end
-      if (pushed != null && level + 1 < job.depth) begin
-        bit found;
-        path.push_back(variable);
-        found = explore(pushed, level + 1);
-        void'(path.pop_back());
-        if (found) return 1;
-      end
-    end
-    return 0;
-  endfunction
-
-  function chv_result run(chv_job job, int prior[], bit synd[]);
-    chv_snapshot level0 = null;
-    this.job = job;
-    res = new();
-    res.tag = job.tag;
-    res.trials = 0;
-    sweeps = 0;
-    min_u = 1 << 30;
-    plain_last = 0;
-    path.delete();
-    model.start_job(job, prior, synd);
-    for (int i = 0; i < job.max_iter; i++) begin
-      int old_min = min_u;
-      if (step(1)) begin
-        res.sweeps = sweeps;
-        return res;
-      end
-      if (job.search_on() && min_u < old_min) begin
-        model.rank_offers(job.k);
-        level0 = model.save(min_u);
-      end
-    end
-    if (job.search_on() && level0 != null && explore(level0, 0)) begin
-      res.sweeps = sweeps;
-      return res;
-    end
-    res.sweeps = sweeps;
-    if (model.sweep_late > 0 && model.code.satisfies(model.hard, synd)) begin
-      res.status = ST_SUCCESS;
-      res.iterations = job.max_iter;
-      res.set_corr(model.hard, model.code.n);
-      return res;
-    end
-    res.status = ST_INVALID;
-    res.iterations = job.max_iter;
-    res.best_u = min_u;
-    res.set_corr(best, model.code.n);
-    return res;
-  endfunction
-endclass
+typedef class chv_search_ref;
 
 class chv_selftest;
   static function void expect_fault(string name, chv_code code, byte code_expected, int row, int index);
@@ -408,5 +296,119 @@ class chv_selftest;
     lfsr_cases();
     check_update_cases(count * 20);
     decode_cases(count);
+  endfunction
+endclass
+
+// recursive form of the job flow, to cross-check chv_model::decode
+class chv_search_ref;
+  chv_model model;
+  chv_job job;
+  chv_result res;
+  int sweeps;
+  int min_u;
+  bit best[];
+  bit plain_last;
+  int path[$];
+
+  function new(chv_model model);
+    this.model = model;
+  endfunction
+
+  // one sweep and its decision, returns 1 when the job ended
+  function bit step(bit plain);
+    bit previous[];
+    previous = model.hard;
+    sweeps++;
+    model.sweep(sweeps == 1, job.norm, job.window, job.search_on());
+    if (sweeps > 1 && model.sweep_x == 0) begin
+      res.status = ST_SUCCESS;
+      res.iterations = plain_last ? sweeps - 1 : job.max_iter;
+      res.set_corr(previous, model.code.n);
+      return 1;
+    end
+    if (model.sweep_u == 0) begin
+      res.status = ST_SUCCESS;
+      res.iterations = plain ? sweeps : job.max_iter;
+      res.set_corr(model.hard, model.code.n);
+      return 1;
+    end
+    if (model.sweep_u < min_u) begin
+      min_u = model.sweep_u;
+      best = model.hard;
+    end
+    plain_last = plain;
+    return 0;
+  endfunction
+
+  function bit explore(chv_snapshot base, int level);
+    foreach (base.cands[c]) begin
+      int variable = base.cands[c];
+      int trial_min = base.u;
+      chv_snapshot pushed = null;
+      if (res.trials >= job.budget) return 0;
+      res.trials++;
+      model.forced.delete();
+      foreach (path[i]) model.forced[path[i]] = 1;
+      model.forced[variable] = 1;
+      model.restore(base);
+      model.post[variable] = chv_model::sat8(base.post[variable] + (base.post[variable] < 0 ? 31 : -31) -
+                                             model.prior[variable]);
+      for (int t = 0; t < job.trial_iter; t++) begin
+        if (step(0)) return 1;
+        if (model.sweep_u < trial_min) begin
+          trial_min = model.sweep_u;
+          model.rank_offers(job.k);
+          pushed = model.save(model.sweep_u);
+        end
+      end
+      if (pushed != null && level + 1 < job.depth) begin
+        bit found;
+        path.push_back(variable);
+        found = explore(pushed, level + 1);
+        void'(path.pop_back());
+        if (found) return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function chv_result run(chv_job job, int prior[], bit synd[]);
+    chv_snapshot level0 = null;
+    this.job = job;
+    res = new();
+    res.tag = job.tag;
+    res.trials = 0;
+    sweeps = 0;
+    min_u = 1 << 30;
+    plain_last = 0;
+    path.delete();
+    model.start_job(job, prior, synd);
+    for (int i = 0; i < job.max_iter; i++) begin
+      int old_min = min_u;
+      if (step(1)) begin
+        res.sweeps = sweeps;
+        return res;
+      end
+      if (job.search_on() && min_u < old_min) begin
+        model.rank_offers(job.k);
+        level0 = model.save(min_u);
+      end
+    end
+    if (job.search_on() && level0 != null && explore(level0, 0)) begin
+      res.sweeps = sweeps;
+      return res;
+    end
+    res.sweeps = sweeps;
+    if (model.sweep_late > 0 && model.code.satisfies(model.hard, synd)) begin
+      res.status = ST_SUCCESS;
+      res.iterations = job.max_iter;
+      res.set_corr(model.hard, model.code.n);
+      return res;
+    end
+    res.status = ST_INVALID;
+    res.iterations = job.max_iter;
+    res.best_u = min_u;
+    res.set_corr(best, model.code.n);
+    return res;
   endfunction
 endclass

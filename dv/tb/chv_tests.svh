@@ -218,9 +218,10 @@ class chv_tests;
     int prior[];
     bit s[];
     int found_sweep = 0;
-    for (int attempt = 0; attempt < 200000 && found_sweep == 0; attempt++) begin
+    // fewest variables first, so the table found is the smallest
+    for (int attempt = 0; attempt < 300000 && found_sweep == 0; attempt++) begin
       chv_model model;
-      int n = chv_code_gen::pick(1, 3);
+      int n = 1 + attempt / 100000;
       code = tiny_code(n);
       code.prepare();
       model = new(code);
@@ -403,7 +404,6 @@ class chv_tests;
       foreach (waiting[i]) begin
         make_syndrome(env.code, 5, 0, e, s);
         env.send_syndrome(waiting[i], s);
-        env.cov.packet(0, (env.code.m + 63) / 64);
       end
       env.drain();
     end
@@ -471,6 +471,32 @@ class chv_tests;
     env.send_syndrome(exp, s);
     env.drain();
 
+    // writes and a commit request while a job waits
+    job = plain_job(8'h85);
+    job.prior_buffer = 0;
+    env.submit(job, exp);
+    begin
+      bit [63:0] data_beats[$];
+      bit [7:0] strb[$];
+      bit [1:0] resp;
+      int prior[];
+      data_beats.push_back({$urandom, $urandom});
+      strb.push_back(8'hff);
+      env.axi.write(chv_code::row_addr(0), data_beats, strb, resp);
+      if (resp != 2'b10) chv_log::error("table write while a job waits not answered with SLVERR");
+      env.axi.write(`CHV_AXI_PRIOR0_BASE, data_beats, strb, resp);
+      if (resp != 2'b10) chv_log::error("write to the prior buffer of a waiting job not answered with SLVERR");
+      pgen.build(good.n, prior);
+      env.load_priors(1, prior);
+      env.reg_read(`CHV_REG_CNT_REFUSED, refused_before);
+      env.reg_write(`CHV_REG_CODE_COMMIT, good.w);
+      env.expect_reg(`CHV_REG_CODE_STATUS, 32'h103, 32'h102, "commit request while a job waits");
+      env.expect_reg(`CHV_REG_CNT_REFUSED, 32'hffffffff, refused_before + 1, "refused commit count");
+    end
+    make_syndrome(env.code, 5, 0, e, s);
+    env.send_syndrome(exp, s);
+    env.drain();
+
     // syndrome timeout after 256 cycles
     env.reg_write(`CHV_REG_SYND_TIMEOUT, 1);
     job = plain_job(8'h82);
@@ -505,6 +531,14 @@ class chv_tests;
     if (data != {1'b1, 7'd0, ERR_SETTINGS, 4'd0, 4'(ST_REJECTED), 8'h84})
       chv_log::error($sformatf("second completion record %08h", data));
     env.expect_reg(`CHV_REG_IRQ_STATUS, 32'h5, 32'h5, "done and error interrupt bits");
+    if (env.ctl.irq) chv_log::error("irq high with every interrupt disabled");
+    env.reg_write(`CHV_REG_IRQ_ENABLE, 32'h4);
+    repeat (2) @(posedge env.ctl.clk);
+    if (!env.ctl.irq) chv_log::error("irq low with the error bit set and enabled");
+    env.reg_write(`CHV_REG_IRQ_STATUS, 32'h4);
+    repeat (2) @(posedge env.ctl.clk);
+    if (env.ctl.irq) chv_log::error("irq still high after the error bit was cleared");
+    env.reg_write(`CHV_REG_IRQ_ENABLE, 32'h0);
 
     // bad bursts write nothing
     begin
@@ -713,12 +747,9 @@ class chv_tests;
     if (sweeps_after != env.model_sweeps)
       chv_log::error($sformatf("%s %s: PERF_SWEEPS %0d, the jobs' sweeps add up to %0d", case_name, label,
                                sweeps_after, env.model_sweeps));
-    // rows issued past the deciding sweep's end are counted too, so only a lower limit holds
-    if (slots_after < env.model_slots)
-      chv_log::error($sformatf("%s %s: PERF_SLOTS %0d below sweeps times edges %0d", case_name, label,
+    if (slots_after != env.model_slots)
+      chv_log::error($sformatf("%s %s: PERF_SLOTS %0d, sweeps times edges give %0d", case_name, label,
                                slots_after, env.model_slots));
-    $display("measured %s %s: PERF_SLOTS exceeds sweeps times edges by %0d", case_name, label,
-             slots_after - env.model_slots);
     utilization = cycles_after == 0 ? 0.0 : real'(slots_after) / (real'(LANES) * real'(cycles_after));
     $display("measured %s %s: lane utilization %0.3f (slots %0d, cycles %0d), worst cycle-bound use %0.3f",
              case_name, label, utilization, slots_after, cycles_after, env.worst_bound);

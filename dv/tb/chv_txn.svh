@@ -68,6 +68,7 @@ class chv_result;
   // model-only details
   int parity_pass;
   int late_last;
+  int deepest;
 
   function void set_corr(bit e[], int n);
     corr = new[(n + 63) / 64];

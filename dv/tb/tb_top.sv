@@ -12,7 +12,6 @@ module tb_top;
   chv_synd_if synd (clk);
   chv_result_if result (clk);
 
-  logic irq;
   bit request_reset;
 
   chv_top dut (
@@ -74,7 +73,7 @@ module tb_top;
       .m_axis_tlast(result.tlast),
       .m_axis_tvalid(result.tvalid),
       .m_axis_tready(result.tready),
-      .irq(irq)
+      .irq(ctl.irq)
   );
 
   // cycle and backpressure counts for the cycle bound
