@@ -110,6 +110,8 @@ module chv_regs_q #(
 
   // s_axil state
   reg                       live_reg;
+  reg                       ar_have_reg;
+  reg  [   REG_INDEX_W-1:0] raddr_reg;
   reg                       aw_have_reg;
   reg                       w_have_reg;
   reg  [   REG_INDEX_W-1:0] waddr_reg;
@@ -175,19 +177,19 @@ module chv_regs_q #(
   reg  [    `CHV_TAG_W-1:0] abort_tag_reg;
 
   // handshakes
-  wire                      port_idle;
+  // Each ready comes from its own holding flag alone, so that no valid of the
+  // port reaches a ready combinationally.
+  wire                      response_busy;
   wire                      aw_fire;
   wire                      w_fire;
   wire                      ar_fire;
+  wire                      read_do;
   wire                      write_do;
-  wire [   REG_INDEX_W-1:0] raddr;
 
-  assign port_idle = ~aw_have_reg & ~w_have_reg & ~bvalid_reg & ~rvalid_reg;
-  assign s_axil_arready = live_reg & port_idle;
-  assign s_axil_awready = live_reg & ~aw_have_reg & ~bvalid_reg & ~rvalid_reg &
-      ~(port_idle & s_axil_arvalid);
-  assign s_axil_wready = live_reg & ~w_have_reg & ~bvalid_reg & ~rvalid_reg &
-      ~(port_idle & s_axil_arvalid);
+  assign response_busy = bvalid_reg | rvalid_reg;
+  assign s_axil_arready = live_reg & ~ar_have_reg;
+  assign s_axil_awready = live_reg & ~aw_have_reg;
+  assign s_axil_wready = live_reg & ~w_have_reg;
   assign s_axil_bvalid = bvalid_reg;
   assign s_axil_bresp = bresp_reg;
   assign s_axil_rvalid = rvalid_reg;
@@ -197,8 +199,10 @@ module chv_regs_q #(
   assign aw_fire = s_axil_awvalid & s_axil_awready;
   assign w_fire = s_axil_wvalid & s_axil_wready;
   assign ar_fire = s_axil_arvalid & s_axil_arready;
-  assign write_do = aw_have_reg & w_have_reg & ~bvalid_reg;
-  assign raddr = s_axil_araddr[`CHV_AXIL_ADDR_W-1:2];
+
+  // one transaction at a time, reads first
+  assign read_do = ar_have_reg & ~response_busy;
+  assign write_do = aw_have_reg & w_have_reg & ~ar_have_reg & ~response_busy;
 
   // strobes, high data bits and byte offsets
   wire unused_bits;
@@ -370,7 +374,7 @@ module chv_regs_q #(
 
   assign compl_full  = (compl_count_reg == COMPL_DEPTH);
   assign compl_empty = (compl_count_reg == 0);
-  assign compl_pop   = ar_fire & is_reg(raddr, `CHV_REG_COMPL) & ~compl_empty;
+  assign compl_pop   = read_do & is_reg(raddr_reg, `CHV_REG_COMPL) & ~compl_empty;
   assign compl_lost  = result_done & compl_full & ~compl_pop;
   assign compl_push  = result_done & ~compl_lost;
   assign compl_head  = compl_record[compl_head_reg];
@@ -397,7 +401,7 @@ module chv_regs_q #(
   always @* begin
     read_value = 32'd0;
     case ({
-      raddr, 2'b00
+      raddr_reg, 2'b00
     })
       `CHV_REG_ID: read_value = `CHV_ID_VALUE;
       `CHV_REG_BUILD0: read_value = {M_MAX[15:0], N_MAX[15:0]};
@@ -466,6 +470,7 @@ module chv_regs_q #(
   always @(posedge clk) begin
     if (!rst_n) begin
       live_reg <= 1'b0;
+      ar_have_reg <= 1'b0;
       aw_have_reg <= 1'b0;
       w_have_reg <= 1'b0;
       bvalid_reg <= 1'b0;
@@ -476,6 +481,9 @@ module chv_regs_q #(
     end else begin
       live_reg <= 1'b1;
 
+      if (ar_fire) begin
+        ar_have_reg <= 1'b1;
+      end
       if (aw_fire) begin
         aw_have_reg <= 1'b1;
       end
@@ -492,10 +500,11 @@ module chv_regs_q #(
         bvalid_reg <= 1'b0;
       end
 
-      if (ar_fire) begin
-        rvalid_reg <= 1'b1;
-        rdata_reg  <= read_value;
-        rresp_reg  <= is_mapped(raddr) ? RESP_OKAY : RESP_SLVERR;
+      if (read_do) begin
+        ar_have_reg <= 1'b0;
+        rvalid_reg  <= 1'b1;
+        rdata_reg   <= read_value;
+        rresp_reg   <= is_mapped(raddr_reg) ? RESP_OKAY : RESP_SLVERR;
       end else if (rvalid_reg && s_axil_rready) begin
         rvalid_reg <= 1'b0;
       end
@@ -503,6 +512,9 @@ module chv_regs_q #(
   end
 
   always @(posedge clk) begin
+    if (ar_fire) begin
+      raddr_reg <= s_axil_araddr[`CHV_AXIL_ADDR_W-1:2];
+    end
     if (aw_fire) begin
       waddr_reg <= s_axil_awaddr[`CHV_AXIL_ADDR_W-1:2];
     end

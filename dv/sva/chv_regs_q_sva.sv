@@ -17,6 +17,7 @@ module chv_regs_q_sva #(
     input [              1:0] s_axil_rresp,
     input                     s_axil_rvalid,
     input                     s_axil_rready,
+    input                     ar_have,
     input                     aw_have,
     input                     w_have,
     input                     irq,
@@ -86,26 +87,35 @@ module chv_regs_q_sva #(
       s_axil_rresp
   ));
 
-  one_read_or_write :
+  one_address_each :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(s_axil_arready && (s_axil_awready || s_axil_wready) && s_axil_arvalid &&
-      (s_axil_awvalid || s_axil_wvalid)));
+      !(s_axil_arready && ar_have) && !(s_axil_awready && aw_have) &&
+      !(s_axil_wready && w_have));
 
-  no_read_during_write :
+  address_held_after_accept :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_axil_arready |-> !aw_have && !w_have && !s_axil_bvalid && !s_axil_rvalid);
+      s_axil_arvalid && s_axil_arready |=> ar_have);
 
-  no_write_during_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_axil_awready || s_axil_wready |-> !s_axil_rvalid && !s_axil_bvalid);
+  one_response_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n) !(s_axil_rvalid && s_axil_bvalid));
 
-  read_answers_next :
+  read_performed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_axil_arvalid && s_axil_arready |=> s_axil_rvalid);
+      ar_have && !s_axil_rvalid && !s_axil_bvalid |=> s_axil_rvalid && !ar_have);
 
-  write_answers :
+  read_before_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-      aw_have && w_have && !s_axil_bvalid |=> s_axil_bvalid);
+      ar_have && aw_have && w_have && !s_axil_rvalid && !s_axil_bvalid |=>
+      !s_axil_bvalid && aw_have && w_have);
+
+  write_performed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_have && w_have && !ar_have && !s_axil_rvalid && !s_axil_bvalid |=>
+      s_axil_bvalid && !aw_have && !w_have);
+
+  no_response_without_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !s_axil_rvalid && !ar_have |=> !s_axil_rvalid);
 
   // job queue
   queue_count_bound :
@@ -214,6 +224,7 @@ bind chv_regs_q chv_regs_q_sva #(
     .s_axil_rresp     (s_axil_rresp),
     .s_axil_rvalid    (s_axil_rvalid),
     .s_axil_rready    (s_axil_rready),
+    .ar_have          (ar_have_reg),
     .aw_have          (aw_have_reg),
     .w_have           (w_have_reg),
     .irq              (irq),
