@@ -44,3 +44,14 @@ SYNTH_LIBS = $(STDCELL_DIR)/lib/sg13g2_stdcell_slow_1p08V_125C.lib $(SRAM_SLOW_L
 SYNTH_LEFS = $(STDCELL_DIR)/lef/sg13g2_tech.lef $(STDCELL_DIR)/lef/sg13g2_stdcell.lef $(SRAM_LEFS)
 SYNTH_CMD = $(GATESYN) tools/synth.tcl -top $(2) -f $(1) -o $(3) -sdc syn/chv_top.sdc -paths syn/timing_paths.tcl \
 	-threads $(NPROC) -define CHV_SRAM_MACROS $(addprefix -lib ,$(SYNTH_LIBS)) $(addprefix -lef ,$(SYNTH_LEFS))
+
+# line, branch and cover-point coverage, filled in like the simulation templates
+VERILATOR_COVERAGE ?= verilator_coverage
+COV_TOOLS = $(VERILATOR) $(VERILATOR_COVERAGE)
+COV_COMPILE = $(VERILATOR) --binary --timing --assert -Wno-fatal -j $(NPROC) --coverage-line --coverage-user \
+	--output-split 5000 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" -Mdir {work}/obj -f {filelist} --top-module {top}
+COV_RUN = {work}/obj/V{top} +verilator+seed+{seed} +verilator+rand+reset+2 \
+	+verilator+coverage+file+$$(mktemp -u {work}/run_XXXXXXXX.dat) {plusargs}
+COV_MERGE = $(VERILATOR_COVERAGE) --write {output} {inputs}
+COV_ANNOTATE = $(VERILATOR_COVERAGE) --annotate {folder} --annotate-min 1 {input}
+export COV_MERGE COV_ANNOTATE
