@@ -7,7 +7,7 @@ TEST_ARGS ?=
 
 export SIM SIM_COMPILE SIM_RUN PYTHON
 
-.PHONY: lint elab synth cases test mutants formal clean
+.PHONY: lint elab synth cases test mutants coverage formal clean
 
 lint: $(addprefix lint-,$(BUILDS))
 
@@ -40,6 +40,12 @@ test:
 mutants:
 	$(call check_tools,$(SIM_TOOLS))
 	dv/mutants/run.sh $(MUTANTS)
+
+coverage: SIM_COMPILE = $(COV_COMPILE)
+coverage: SIM_RUN = $(COV_RUN)
+coverage:
+	$(call check_tools,$(COV_TOOLS))
+	$(PYTHON) dv/coverage.py $(COVERAGE_ARGS)
 
 FORMAL_DIR ?= build/formal
 FORMAL_PROOFS = chv_regs_q chv_bt_search

@@ -119,11 +119,31 @@ def template(name):
     return value
 
 
-def prepare_build(key, sim_root):
+def shown(path):
+    return path.relative_to(ROOT) if path.is_relative_to(ROOT) else path
+
+
+def moved_rtl_list(build, rtl_dir, work):
+    moved = []
+    for line in (rtl_dir / f"chv_{build}.f").read_text().splitlines():
+        word = line.strip()
+        if word == "+incdir+rtl":
+            line = f"+incdir+{rtl_dir}"
+        elif word.startswith("rtl/"):
+            line = str(rtl_dir / word[len("rtl/"):])
+        moved.append(line)
+    path = work / f"chv_{build}.f"
+    path.write_text("\n".join(moved) + "\n")
+    return path
+
+
+def prepare_build(key, sim_root, rtl_dir=None):
     kind, build = key[0], key[1]
     work = sim_root / "_".join(key)
     work.mkdir(parents=True, exist_ok=True)
     rtl_list = f"rtl/chv_{build}.f"
+    if rtl_dir and (rtl_dir / f"chv_{build}.f").exists():
+        rtl_list = str(moved_rtl_list(build, rtl_dir, work))
     if kind == "top":
         bench_list, top = TOP_FILES, TOP_MODULE
     else:
@@ -131,6 +151,8 @@ def prepare_build(key, sim_root):
     filelist = work / "files.f"
     filelist.write_text(f"-f {rtl_list}\n-f {bench_list}\n")
     missing = [name for name in (rtl_list, bench_list) if not (ROOT / name).exists()]
+    if rtl_dir and not (rtl_dir / f"chv_{build}.f").exists():
+        missing.append(str(rtl_dir / f"chv_{build}.f"))
     return Build(key, work, filelist, top, work / "compile.log", missing=missing)
 
 
@@ -179,7 +201,7 @@ def run_test(test, targets, run_template, timeout):
         env = None
         target = targets[test.key]
         if target.error:
-            test.status, test.reason = "FAIL", f"{target.error} (see {target.log.relative_to(ROOT)})"
+            test.status, test.reason = "FAIL", f"{target.error} (see {shown(target.log)})"
             return test
         plusargs = [f"+SEED={test.seed}"] + test.plusargs
         if test.kind == "top":
@@ -208,6 +230,9 @@ def main():
                         help="wall-clock limit of one test in seconds")
     parser.add_argument("--compile-timeout", type=int, default=1800)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--rtl-dir", type=Path, help="simulate the RTL in this folder instead of rtl/")
+    parser.add_argument("--out-dir", type=Path, default=ROOT / "build",
+                        help="folder for the logs and simulation builds")
     args = parser.parse_args()
 
     if not args.testlist.exists():
@@ -232,7 +257,9 @@ def main():
         return 1
 
     # logs
-    log_root = ROOT / "build/tests"
+    out_dir = args.out_dir.resolve()
+    rtl_dir = args.rtl_dir.resolve() if args.rtl_dir else None
+    log_root = out_dir / "tests"
     log_root.mkdir(parents=True, exist_ok=True)
     for index, test in enumerate(selected):
         test.label = f"{test.kind} {test.build} {test.name} {test.seed}"
@@ -248,10 +275,10 @@ def main():
     run_template = template("SIM_RUN") if needs_simulator else ""
     if needs_simulator:
         compile_template = template("SIM_COMPILE")
-        sim_root = ROOT / "build/sim"
+        sim_root = out_dir / "sim"
         keys = sorted({test.key for test in selected if test.kind != "py"})
         with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            prepared = [prepare_build(key, sim_root) for key in keys]
+            prepared = [prepare_build(key, sim_root, rtl_dir) for key in keys]
             for target in pool.map(lambda item: compile_build(item, compile_template, args.compile_timeout), prepared):
                 targets[target.key] = target
                 state = f"failed: {target.error}" if target.error else "done"
@@ -275,7 +302,7 @@ def main():
     passed = sum(test.status == "PASS" for test in selected)
     known_failing = sum(test.status == "FAIL" and bool(test.known) for test in selected)
     failed = sum(test.status == "FAIL" and not test.known for test in selected)
-    print(f"logs in {log_root.relative_to(ROOT)}")
+    print(f"logs in {shown(log_root)}")
     if known_failing:
         print(f"{known_failing} known failing, not counted")
     for test, reason in skipped:
