@@ -11,6 +11,12 @@ set timing_paths {
   {syndrome_gather {u_code.u_table.*} {} {u_synd.u_parity.rd_synd_reg*}}
   {check_pass {u_code.u_table.* u_code.u_flags.*} {} {u_code.u_check.*}}
   {syndrome_buffer {u_synd.u_intake.synd_buf*} {} {u_synd.u_parity.rd_synd_reg*}}
+  {snapshot_restore {u_bt.u_snap.*} {} {u_cnu.* u_vnu.*}}
+  {snapshot_capture {u_cnu.wb_* u_vnu.wb_*} {} {u_bt.u_snap.*}}
+  {forcing {u_bt.cand_reg* u_bt.force_prior_reg* u_bt.u_pipe.*} {} {u_vnu.sc_q_reg* u_vnu.sc_msg_reg*}}
+  {oscillation_in {u_vnu.* u_bt.*} {} {u_osc.*}}
+  {oscillation_sort {u_osc.*} {} {u_osc.*}}
+  {oscillation_out {u_osc.*} {} {u_bt.*}}
   {reset {port:rst_n} {} {}}
   {inputs {port:s_*} {} {}}
   {outputs {} {} {port:s_* port:m_* port:irq}}
