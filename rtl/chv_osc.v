@@ -48,8 +48,11 @@ module chv_osc #(
   // keys differ between the lanes of one row, so the row stages leave out the index
   localparam ROW_COMPARE_W = WORD_W - VAR_W;
 
+  // keep at most two merge levels between row stage registers, because each
+  // level is a 21-bit compare followed by a wide one-hot select
   localparam HALF = K_MAX / 2;
   localparam HALF_LEVELS = $clog2(HALF);
+  localparam A_LEVELS = 2;
   localparam ROW_LISTS = LANES / K_MAX;
 
   genvar lane;
@@ -126,7 +129,7 @@ module chv_osc #(
   end
 
   // sort words
-  wire [LANES*WORD_W-1:0] a_sorted[0:HALF_LEVELS];
+  wire [LANES*WORD_W-1:0] a_sorted[0:A_LEVELS];
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_word
@@ -141,9 +144,9 @@ module chv_osc #(
     end
   endgenerate
 
-  // sorted runs of 2, 4 and 8 lanes
+  // runs of 2 and 4
   generate
-    for (level = 0; level < HALF_LEVELS; level = level + 1) begin : g_a_level
+    for (level = 0; level < A_LEVELS; level = level + 1) begin : g_a_level
       localparam RUN = 1 << level;
 
       for (group = 0; group < LANES / (2 * RUN); group = group + 1) begin : g_run
@@ -183,16 +186,41 @@ module chv_osc #(
 
   always @(posedge clk) begin
     if (a_valid_reg) begin
-      b_runs_reg <= a_sorted[HALF_LEVELS];
+      b_runs_reg <= a_sorted[A_LEVELS];
       b_k_reg    <= a_k_reg;
     end
   end
 
-  // row best list, a tree of lists with the root at node 1
-  wire [K_MAX*WORD_W-1:0] b_node[1:2*ROW_LISTS-1];
+  // runs of 8
+  wire [LANES*WORD_W-1:0] b_sorted[A_LEVELS:HALF_LEVELS];
+
+  assign b_sorted[A_LEVELS] = b_runs_reg;
 
   generate
-    for (group = 0; group < ROW_LISTS; group = group + 1) begin : g_b_leaf
+    for (level = A_LEVELS; level < HALF_LEVELS; level = level + 1) begin : g_b_level
+      localparam RUN = 1 << level;
+
+      for (group = 0; group < LANES / (2 * RUN); group = group + 1) begin : g_run
+        chv_osc_merge #(
+            .WORD_W   (WORD_W),
+            .COMPARE_W(ROW_COMPARE_W),
+            .LEFT     (RUN),
+            .RIGHT    (RUN),
+            .KEEP     (2 * RUN)
+        ) u_merge (
+            .left  (b_sorted[level][(2*group)*RUN*WORD_W+:RUN*WORD_W]),
+            .right (b_sorted[level][(2*group+1)*RUN*WORD_W+:RUN*WORD_W]),
+            .merged(b_sorted[level+1][group*2*RUN*WORD_W+:2*RUN*WORD_W])
+        );
+      end
+    end
+  endgenerate
+
+  // lists of K_MAX
+  wire [LANES*WORD_W-1:0] b_lists;
+
+  generate
+    for (group = 0; group < ROW_LISTS; group = group + 1) begin : g_b_list
       chv_osc_merge #(
           .WORD_W   (WORD_W),
           .COMPARE_W(ROW_COMPARE_W),
@@ -200,23 +228,9 @@ module chv_osc #(
           .RIGHT    (HALF),
           .KEEP     (K_MAX)
       ) u_merge (
-          .left  (b_runs_reg[(2*group)*HALF*WORD_W+:HALF*WORD_W]),
-          .right (b_runs_reg[(2*group+1)*HALF*WORD_W+:HALF*WORD_W]),
-          .merged(b_node[ROW_LISTS+group])
-      );
-    end
-
-    for (node = 1; node < ROW_LISTS; node = node + 1) begin : g_b_node
-      chv_osc_merge #(
-          .WORD_W   (WORD_W),
-          .COMPARE_W(ROW_COMPARE_W),
-          .LEFT     (K_MAX),
-          .RIGHT    (K_MAX),
-          .KEEP     (K_MAX)
-      ) u_merge (
-          .left  (b_node[2*node]),
-          .right (b_node[2*node+1]),
-          .merged(b_node[node])
+          .left  (b_sorted[HALF_LEVELS][(2*group)*HALF*WORD_W+:HALF*WORD_W]),
+          .right (b_sorted[HALF_LEVELS][(2*group+1)*HALF*WORD_W+:HALF*WORD_W]),
+          .merged(b_lists[group*K_MAX*WORD_W+:K_MAX*WORD_W])
       );
     end
   endgenerate
@@ -225,7 +239,7 @@ module chv_osc #(
   reg                    c_valid_reg;
   reg                    c_first_reg;
   reg                    c_last_reg;
-  reg [K_MAX*WORD_W-1:0] c_row_reg;
+  reg [LANES*WORD_W-1:0] c_lists_reg;
   reg [         K_W-1:0] c_k_reg;
 
   always @(posedge clk) begin
@@ -242,8 +256,57 @@ module chv_osc #(
 
   always @(posedge clk) begin
     if (b_valid_reg) begin
-      c_row_reg <= b_node[1];
-      c_k_reg   <= b_k_reg;
+      c_lists_reg <= b_lists;
+      c_k_reg     <= b_k_reg;
+    end
+  end
+
+  // row list, a tree with the root at node 1
+  wire [K_MAX*WORD_W-1:0] c_node[1:2*ROW_LISTS-1];
+
+  generate
+    for (group = 0; group < ROW_LISTS; group = group + 1) begin : g_c_leaf
+      assign c_node[ROW_LISTS+group] = c_lists_reg[group*K_MAX*WORD_W+:K_MAX*WORD_W];
+    end
+
+    for (node = 1; node < ROW_LISTS; node = node + 1) begin : g_c_node
+      chv_osc_merge #(
+          .WORD_W   (WORD_W),
+          .COMPARE_W(ROW_COMPARE_W),
+          .LEFT     (K_MAX),
+          .RIGHT    (K_MAX),
+          .KEEP     (K_MAX)
+      ) u_merge (
+          .left  (c_node[2*node]),
+          .right (c_node[2*node+1]),
+          .merged(c_node[node])
+      );
+    end
+  endgenerate
+
+  // stage d
+  reg                    d_valid_reg;
+  reg                    d_first_reg;
+  reg                    d_last_reg;
+  reg [K_MAX*WORD_W-1:0] d_row_reg;
+  reg [         K_W-1:0] d_k_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      d_valid_reg <= 1'b0;
+      d_first_reg <= 1'b0;
+      d_last_reg  <= 1'b0;
+    end else begin
+      d_valid_reg <= c_valid_reg;
+      d_first_reg <= c_first_reg;
+      d_last_reg  <= c_last_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (c_valid_reg) begin
+      d_row_reg <= c_node[1];
+      d_k_reg   <= c_k_reg;
     end
   end
 
@@ -252,7 +315,7 @@ module chv_osc #(
   wire [K_MAX*WORD_W-1:0] best_base;
   wire [K_MAX*WORD_W-1:0] best_next;
 
-  assign best_base = c_first_reg ? {K_MAX * WORD_W{1'b0}} : best_reg;
+  assign best_base = d_first_reg ? {K_MAX * WORD_W{1'b0}} : best_reg;
 
   chv_osc_merge #(
       .WORD_W   (WORD_W),
@@ -262,17 +325,34 @@ module chv_osc #(
       .KEEP     (K_MAX)
   ) u_best_merge (
       .left  (best_base),
-      .right (c_row_reg),
+      .right (d_row_reg),
       .merged(best_next)
   );
 
   always @(posedge clk) begin
-    if (c_valid_reg) begin
+    if (d_valid_reg) begin
       best_reg <= best_next;
     end
   end
 
   // final list
+  reg           final_reg;
+  reg [K_W-1:0] final_k_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      final_reg <= 1'b0;
+    end else begin
+      final_reg <= d_valid_reg & d_last_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (d_valid_reg & d_last_reg) begin
+      final_k_reg <= d_k_reg;
+    end
+  end
+
   integer                   entry;
   reg     [      K_MAX-1:0] list_keep;
   reg     [        K_W-1:0] list_count_next;
@@ -282,22 +362,22 @@ module chv_osc #(
     list_count_next = {K_W{1'b0}};
     list_var_next   = {K_MAX * VAR_W{1'b0}};
     for (entry = 0; entry < K_MAX; entry = entry + 1) begin
-      list_keep[entry] = best_next[entry*WORD_W+VALID_BIT] & (entry < c_k_reg);
+      list_keep[entry] = best_reg[entry*WORD_W+VALID_BIT] & (entry < final_k_reg);
       list_count_next = list_count_next + {{K_W - 1{1'b0}}, list_keep[entry]};
       list_var_next[entry*VAR_W+:VAR_W] = {VAR_W{list_keep[entry]}} &
-                                          ~best_next[entry*WORD_W+:VAR_W];
+                                          ~best_reg[entry*WORD_W+:VAR_W];
     end
   end
 
-  // list_valid four cycles after the last row's offer stage
+  // list_valid six cycles after the last row's offer stage
   always @(posedge clk) begin
     if (!rst_n) begin
       list_valid <= 1'b0;
       list_count <= {K_W{1'b0}};
       list_var   <= {K_MAX * VAR_W{1'b0}};
     end else begin
-      list_valid <= c_valid_reg & c_last_reg;
-      if (c_valid_reg & c_last_reg) begin
+      list_valid <= final_reg;
+      if (final_reg) begin
         list_count <= list_count_next;
         list_var   <= list_var_next;
       end

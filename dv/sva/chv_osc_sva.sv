@@ -25,13 +25,18 @@ module chv_osc_sva #(
 
     input logic [            15:0] lfsr,
     input logic [       LANES-1:0] a_offer,
-    input logic                    b_valid,
-    input logic                    c_valid,
+    input logic                    runs_load,
+    input logic [LANES*WORD_W-1:0] runs,
+    input logic                    lists_load,
+    input logic [LANES*WORD_W-1:0] lists,
+    input logic                    row_load,
     input logic [K_MAX*WORD_W-1:0] row_list,
+    input logic                    best_load,
     input logic [K_MAX*WORD_W-1:0] best_list
 );
 
-  localparam int LATENCY = 4;
+  localparam int LATENCY = 6;
+  localparam int RUN = 4;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -45,6 +50,15 @@ module chv_osc_sva #(
     for (int entry = 1; entry < K_MAX; entry++) begin
       if (list[entry*WORD_W+:WORD_W] > list[(entry-1)*WORD_W+:WORD_W]) begin
         sorted = 1'b0;
+      end
+    end
+  endfunction
+
+  function automatic logic runs_sorted(input logic [LANES*WORD_W-1:0] words, input int run);
+    runs_sorted = 1'b1;
+    for (int entry = 0; entry < LANES; entry++) begin
+      if (entry % run != 0 && words[entry*WORD_W+:WORD_W] > words[(entry-1)*WORD_W+:WORD_W]) begin
+        runs_sorted = 1'b0;
       end
     end
   endfunction
@@ -98,11 +112,17 @@ module chv_osc_sva #(
   assert property (disable iff (!rst_n) os_valid |=> (a_offer & $past(forced_offer)) == '0);
 
   // ordering
+  stage_runs_sorted :
+  assert property (disable iff (!rst_n) runs_load |=> runs_sorted(runs, RUN));
+
+  stage_lists_sorted :
+  assert property (disable iff (!rst_n) lists_load |=> runs_sorted(lists, K_MAX));
+
   row_list_sorted :
-  assert property (disable iff (!rst_n) b_valid |=> sorted(row_list));
+  assert property (disable iff (!rst_n) row_load |=> sorted(row_list));
 
   running_list_sorted :
-  assert property (disable iff (!rst_n) c_valid |=> sorted(best_list));
+  assert property (disable iff (!rst_n) best_load |=> sorted(best_list));
 
   // list handover
   list_after_last_row :
@@ -147,8 +167,12 @@ bind chv_osc chv_osc_sva #(
     .list_var    (list_var),
     .lfsr        (lfsr_reg),
     .a_offer     (a_offer_reg),
-    .b_valid     (b_valid_reg),
-    .c_valid     (c_valid_reg),
-    .row_list    (c_row_reg),
+    .runs_load   (a_valid_reg),
+    .runs        (b_runs_reg),
+    .lists_load  (b_valid_reg),
+    .lists       (c_lists_reg),
+    .row_load    (c_valid_reg),
+    .row_list    (d_row_reg),
+    .best_load   (d_valid_reg),
     .best_list   (best_reg)
 );
