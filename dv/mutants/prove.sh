@@ -1,59 +1,37 @@
 #!/usr/bin/env bash
-set -euo pipefail
+set -uo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 out=${MUTANT_DIR:-$root/build/mutants}
 export MUTANT_DIR=$out
+python=${PYTHON:-python3}
+steps="$root/dv/mutants/proofs/steps.tsv"
 
 if [ $# -lt 1 ]; then
-  echo "usage: $0 ID [small|large]" >&2
+  echo "usage: $0 ID [pdr|prove|bmc]" >&2
   exit 2
 fi
 id=$1
-build=${2:-small}
+task=${2:-pdr}
 
-file=$(grep -v '^#' "$root/dv/mutants/table.tsv" | awk -F'\t' -v id="$id" '$1 == id { print $2 }')
-if [ -z "$file" ]; then
-  echo "no mutant $id" >&2
-  exit 2
-fi
-module=$(basename "$file" .v)
-copy=$("$root/dv/mutants/run.sh" --copy "$id")
+copy=$("$root/dv/mutants/run.sh" --copy "$id") || exit 1
 
-# sources and defines of the build, read for both sides
-slang_args() {
-  local dir=$1 word
-  echo -n "-I $dir"
-  while read -r word; do
-    case "$word" in
-      +define+*) echo -n " -D ${word#+define+}" ;;
-      rtl/*.v) echo -n " $dir/${word#rtl/}" ;;
-    esac
-  done <"$root/rtl/chv_$build.f"
-  echo " --top $module"
-}
+# one step per line of the steps table, or one plain miter of the row's unit
+mapfile -t lines < <(grep -v '^#' "$steps" | tail -n +2 | awk -F'\t' -v id="$id" '$1 == id { print $2 "\t" $3 }')
+[ "${#lines[@]}" -gt 0 ] || lines=("unit	")
 
-work="$out/$id/eqy_$build"
-rm -rf "$work"
-mkdir -p "$work"
-cat >"$work/$id.eqy" <<EOF
-[gold]
-read_slang $(slang_args "$root/rtl")
-prep -top $module
-
-[gate]
-read_slang $(slang_args "$copy")
-prep -top $module
-
-[strategy sat]
-use sat
-depth 5
-EOF
-
-cd "$work"
-if eqy -j "$(nproc)" "$id.eqy" >eqy.log 2>&1; then
-  echo "$id $build: $module proved equivalent (see $work/eqy.log)"
-else
-  echo "$id $build: no proof of equivalence (see $work/eqy.log)"
-  exit 1
-fi
+failed=0
+for line in "${lines[@]}"; do
+  step=${line%%	*}
+  read -r -a options <<<"${line#*	}"
+  work="$out/$id/proof_$step"
+  rm -rf "$work"
+  "$python" "$root/dv/mutants/miter.py" "$id" "$copy" "$work" "${options[@]}" >/dev/null || exit 1
+  if (cd "$work" && sby -f mutant.sby "$task" >"$task.log" 2>&1); then
+    echo "$id $step $task: passed (see $work/$task.log)"
+  else
+    echo "$id $step $task: failed (see $work/$task.log)"
+    failed=1
+  fi
+done
+exit "$failed"

@@ -8,6 +8,7 @@ out=${MUTANT_DIR:-$root/build/mutants}
 jobs=${MUTANT_JOBS:-$(nproc)}
 timeout=${MUTANT_TIMEOUT:-900}
 python=${PYTHON:-python3}
+known_issues=${MUTANT_KNOWN_ISSUES:-$root/dv/tests/known_issues.txt}
 
 # a kill needs a check to fire, so a crash or a wall-clock limit is never one
 check_line='^[[:space:]]*(\[[0-9]+\][[:space:]]*)?%?(ERROR|Error)\b|^TEST FAILED|[Aa]ssertion .*(fail|FAIL)'
@@ -51,6 +52,12 @@ if 0 < moved <= len(lines) and lines[moved - 1].strip() == old:
 else:
     print(f"gone\tline {line} of {file} does not read as the table says")
 EOF
+}
+
+# reason of a known open mutant, from lines reading "<id> mutant <reason>"
+known_reason() {
+  [ -f "$known_issues" ] || return 0
+  awk -v id="$1" '$1 == id && $2 == "mutant" { $1 = ""; $2 = ""; sub(/^ +/, ""); print; exit }' "$known_issues"
 }
 
 row_of() {
@@ -162,7 +169,16 @@ for id in "${ids[@]}"; do
     exit 2
   fi
 done
-mapfile -t tests < <(for id in "${ids[@]}"; do field "$(row_of "$id")" 10; done | sort -u)
+
+# rows shown equivalent or waived are listed and not run
+runnable=()
+for id in "${ids[@]}"; do
+  case "$(field "$(row_of "$id")" 11)" in
+    waived* | equivalent*) ;;
+    *) runnable+=("$id") ;;
+  esac
+done
+mapfile -t tests < <(for id in "${runnable[@]}"; do field "$(row_of "$id")" 10; done | sort -u)
 
 waived=$(rows | cut -f 11 | grep -c '^waived')
 if [ "$waived" -gt 2 ]; then
@@ -175,8 +191,8 @@ mkdir -p "$out"
 start=$(date +%s)
 {
   for test in "${tests[@]}"; do printf -- '--baseline\0%s\0' "$test"; done
-  for id in "${ids[@]}"; do printf -- '--mutant\0%s\0' "$id"; done
-} | xargs -0 -n 2 -P "$jobs" "$script"
+  for id in "${runnable[@]}"; do printf -- '--mutant\0%s\0' "$id"; done
+} | xargs -0 -r -n 2 -P "$jobs" "$script"
 
 declare -A baseline
 for test in "${tests[@]}"; do
@@ -190,6 +206,9 @@ done
 killed=0
 survived=0
 other=0
+equivalent=0
+waived=0
+known=0
 failing=0
 results="$out/results.tsv"
 printf 'id\tresult\ttest\tstatus\tevidence\n' >"$results"
@@ -197,20 +216,39 @@ for id in "${ids[@]}"; do
   row=$(row_of "$id")
   test=$(field "$row" 10)
   status=$(field "$row" 11)
-  result=$(cut -f 1 "$out/$id/result" 2>/dev/null || echo error)
-  evidence=$(cut -f 2- "$out/$id/result" 2>/dev/null)
-  if [ "${baseline[$test]}" != survived ] && [ "$result" = killed ]; then
-    result=unjudged
-    evidence="the test fails without the fault"
-  fi
-  case "$result" in
-    killed) killed=$((killed + 1)) ;;
-    survived) survived=$((survived + 1)) ;;
-    *) other=$((other + 1)) ;;
-  esac
   case "$status" in
-    waived* | equivalent*) ;;
-    *) [ "$result" = killed ] || failing=$((failing + 1)) ;;
+    equivalent*)
+      result=equivalent
+      evidence=${status#equivalent: }
+      equivalent=$((equivalent + 1))
+      ;;
+    waived*)
+      result=waived
+      evidence=${status#waived: }
+      waived=$((waived + 1))
+      ;;
+    *)
+      result=$(cut -f 1 "$out/$id/result" 2>/dev/null || echo error)
+      evidence=$(cut -f 2- "$out/$id/result" 2>/dev/null)
+      if [ "${baseline[$test]}" != survived ] && [ "$result" = killed ]; then
+        result=unjudged
+        evidence="the test fails without the fault"
+      fi
+      case "$result" in
+        killed) killed=$((killed + 1)) ;;
+        survived) survived=$((survived + 1)) ;;
+        *) other=$((other + 1)) ;;
+      esac
+      reason=$(known_reason "$id")
+      if [ "$result" != killed ] && [ -n "$reason" ]; then
+        evidence="KNOWN $reason ($result: $evidence)"
+        known=$((known + 1))
+      elif [ "$result" != killed ]; then
+        failing=$((failing + 1))
+      elif [ -n "$reason" ]; then
+        evidence="$evidence (killed now, remove it from the known issues)"
+      fi
+      ;;
   esac
   printf '%s %-10s %-28s %s\n' "$id" "$result" "$test" "$evidence"
   printf '%s\t%s\t%s\t%s\t%s\n' "$id" "$result" "$test" "$status" "$evidence" >>"$results"
@@ -220,4 +258,5 @@ echo "results in $results after $(($(date +%s) - start)) s"
 summary="$killed killed, $survived survived"
 [ "$other" -eq 0 ] || summary="$summary, $other not judged"
 echo "$summary"
+echo "$equivalent equivalent, $waived waived, $known known, $failing failing"
 [ "$failing" -eq 0 ]
