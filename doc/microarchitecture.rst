@@ -309,14 +309,23 @@ the previous run) reads the working state and captures it in the same way.
 Restore
 ~~~~~~~
 
-The first sweep of a trial whose base is in a slot reads the slot row in DE
-(address valid with ``de_row``) and drives ``rd_restore`` with
-``rd_snap_cs`` and ``rd_snap_post`` in RD. ``chv_cnu`` then takes R_old from
-``rd_snap_cs`` instead of the working memory. ``chv_vnu`` takes the
-posterior of every first-occurrence lane from ``rd_snap_post`` instead of the
-bank, and the pending check ignores those lanes. A sweep never captures and
-restores at once, so the single port is enough. Between trials the pipeline
-drains, so no pending bit is set when a restore sweep starts.
+The first sweep of a trial whose base is in a slot reads the slot row in IS
+(address valid with ``is_row``, read when ``pipe_adv_front`` is high). The
+read data is registered at the end of DE with the other DE to RD registers,
+and ``chv_bt`` drives ``rd_restore`` with ``rd_snap_cs`` and
+``rd_snap_post`` from these registers in RD. A row held in DE keeps its data
+because the memory output holds until the next read, and only an advance of
+IS reads it.
+
+``chv_cnu`` takes R_old from ``rd_snap_cs`` instead of the working memory.
+``chv_vnu`` takes the posterior of every first-occurrence lane from
+``rd_snap_post`` instead of the bank, and the pending check ignores those
+lanes.
+
+A restore sweep never captures, and the pipeline drains between trials, so
+the restore read in IS never meets a capture write in WB and the single port
+is enough. For the same reason no pending bit is set when a restore sweep
+starts.
 
 Forcing
 ~~~~~~~
@@ -334,12 +343,31 @@ Candidates
 ``chv_osc`` receives the offers of every sweep row in OS (``os_offer``,
 ``os_offer_var``, ``os_offer_count`` from ``chv_vnu``; valid, first-row and
 last-row flags from ``chv_bt``, never for parity-only rows) and pulses
-``list_valid`` four cycles after a sweep's last row is in OS, with the
-ranked list of that sweep. ``chv_bt`` keeps a small queue of pending list
-saves in sweep order, so a decision that makes sweep k a base also stores
-sweep k's list when it arrives. ``seed_load`` loads the LFSR at job start.
+``list_valid`` six cycles after a sweep's last row is in OS, with the ranked
+list of that sweep. ``chv_bt`` keeps a small queue of pending list saves in
+sweep order, so a decision that makes sweep k a base also stores sweep k's
+list when it arrives. ``seed_load`` loads the LFSR at job start.
 ``forced_mask`` and ``forced_var`` hold the candidates forced on the current
 path and are stable during a sweep.
+
+Offers of forced variables are dropped in OS. A row's offers are then sorted
+in three pipelined stages, each with at most two merge levels (a merge level
+compares 21-bit ranks and selects one-hot).
+
+=====  ==================================================================
+Stage  Work
+=====  ==================================================================
+A      ranks formed from the offers kept in OS, sorted runs of 2 and 4
+B      sorted runs of 8 lanes, then lists of 16
+C      merge tree of the lists to the row list (two levels with 64 lanes,
+       none with 16)
+D      row list merged into the running list (the only loop, one cycle)
+E      list of the first ``job_k`` entries formed from the running list
+=====  ==================================================================
+
+The list registers load at the end of E. Sweeps of one row are still at
+least two cycles apart because of the hold at WB, so at most three lists are
+pending in ``chv_bt``.
 
 Search controller
 ~~~~~~~~~~~~~~~~~

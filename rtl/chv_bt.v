@@ -317,7 +317,7 @@ module chv_bt #(
   // row pipeline
   wire sweep_start;
   wire drop;
-  wire de_restore;
+  wire is_restore;
 
   assign sweep_start = init_last | (state_reg == ST_LAUNCH);
   assign drop = job_end | ((state_reg == ST_INIT) & abort_run);
@@ -347,9 +347,9 @@ module chv_bt #(
       .pipe_adv_back (pipe_adv_back),
       .is_valid      (is_valid),
       .is_row        (is_row),
+      .is_restore    (is_restore),
       .de_valid      (de_valid),
       .de_row        (de_row),
-      .de_restore    (de_restore),
       .rd_valid      (rd_valid),
       .rd_row        (rd_row),
       .rd_zero_r     (rd_zero_r),
@@ -382,7 +382,7 @@ module chv_bt #(
 
   assign capture_active = sweep_sum ? capture_now : capture_reg;
   assign capture_slot = sweep_sum ? save_level_reg : capture_slot_reg;
-  assign snap_read = de_restore & pipe_adv_front;
+  assign snap_read = is_restore & pipe_adv_front;
   assign snap_write = wb_valid & pipe_adv_back & ~wb_parity & capture_active;
 
   chv_bt_snap #(
@@ -396,7 +396,8 @@ module chv_bt #(
       .clk       (clk),
       .read_en   (snap_read),
       .read_slot (run_level_reg),
-      .read_row  (de_row),
+      .read_row  (is_row),
+      .load      (pipe_adv_front),
       .snap_cs   (rd_snap_cs),
       .snap_post (rd_snap_post),
       .write_en  (snap_write),

@@ -28,9 +28,9 @@ module chv_bt_pipe #(
     output wire             pipe_adv_back,
     output wire             is_valid,
     output wire [ROW_W-1:0] is_row,
+    output wire             is_restore,
     output wire             de_valid,
     output wire [ROW_W-1:0] de_row,
-    output wire             de_restore,
     output wire             rd_valid,
     output wire [ROW_W-1:0] rd_row,
     output wire             rd_zero_r,
@@ -107,6 +107,7 @@ module chv_bt_pipe #(
   wire                   is_last;
   wire                   is_zero_r;
   wire                   is_run_first;
+  wire                   is_restore_row;
   wire                   issue_fire;
   wire                   issue_end;
 
@@ -116,6 +117,7 @@ module chv_bt_pipe #(
   assign is_last = (issue_row_reg == last_row[ROW_W-1:0]);
   assign is_run_first = (issue_sweep_reg == {`CHV_ITER_W{1'b0}}) & ~issue_parity_reg;
   assign is_zero_r = is_run_first & run_zero_r;
+  assign is_restore_row = is_run_first & run_restore;
 
   // hold and advance
   // The held row is released in the decision cycle itself, so its write shares
@@ -200,7 +202,7 @@ module chv_bt_pipe #(
       de_last_reg <= is_last;
       de_parity_reg <= issue_parity_reg;
       de_zero_r_reg <= is_zero_r;
-      de_restore_reg <= is_run_first & run_restore;
+      de_restore_reg <= is_restore_row;
       de_force_reg <= is_run_first & run_force;
       rd_row_reg <= de_row_reg;
       rd_first_reg <= de_first_reg;
@@ -298,9 +300,9 @@ module chv_bt_pipe #(
 
   assign is_valid = issue_valid_reg;
   assign is_row = issue_row_reg;
+  assign is_restore = issue_valid_reg & is_restore_row;
   assign de_valid = de_valid_reg;
   assign de_row = de_row_reg;
-  assign de_restore = de_valid_reg & de_restore_reg;
   assign rd_valid = rd_valid_reg;
   assign rd_row = rd_row_reg;
   assign rd_zero_r = rd_zero_r_reg;

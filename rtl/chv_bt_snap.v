@@ -10,10 +10,11 @@ module chv_bt_snap #(
 ) (
     input wire clk,
 
-    // restore read in DE
+    // restore read in IS, registered into RD
     input  wire                         read_en,
     input  wire [           SNAP_W-1:0] read_slot,
     input  wire [            ROW_W-1:0] read_row,
+    input  wire                         load,
     output wire [         CS_ROW_W-1:0] snap_cs,
     output wire [LANES*`CHV_POST_W-1:0] snap_post,
 
@@ -57,7 +58,7 @@ module chv_bt_snap #(
   assign read_addr = read_base + {{(ADDR_W - ROW_W) {1'b0}}, read_row};
   assign write_addr = write_base + {{(ADDR_W - ROW_W) {1'b0}}, write_row};
 
-  // capture and restore never share a sweep, so the port is never asked twice
+  // a restore sweep never captures and starts on a drained pipeline, so reads and writes never meet
   assign addr = write_en ? write_addr : read_addr;
 
   chv_ram_1p #(
@@ -74,8 +75,20 @@ module chv_bt_snap #(
       .rdata(rdata)
   );
 
-  assign snap_cs   = rdata[CS_ROW_W-1:0];
-  assign snap_post = rdata[CS_ROW_W+:POST_ROW_W];
+  // slot row into RD
+  // The row is registered at the end of DE to keep the macro read time out of the restore
+  // selection in RD. The macro output holds until the next read, and only an advance of IS reads,
+  // so a row held in DE keeps its data.
+  reg [DATA_W-1:0] rd_data_reg;
+
+  always @(posedge clk) begin
+    if (load) begin
+      rd_data_reg <= rdata;
+    end
+  end
+
+  assign snap_cs   = rd_data_reg[CS_ROW_W-1:0];
+  assign snap_post = rd_data_reg[CS_ROW_W+:POST_ROW_W];
 
 
   function [ADDR_W-1:0] slot_start;

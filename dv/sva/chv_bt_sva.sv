@@ -1,3 +1,5 @@
+`include "chv_defs.vh"
+
 module chv_bt_sva #(
     parameter ROW_W         = 9,
     parameter W_W           = 9,
@@ -5,7 +7,8 @@ module chv_bt_sva #(
     parameter PERF_CYCLES_W = 10,
     parameter PERF_SLOTS_W  = 15,
     parameter SNAPSHOTS     = 4,
-    parameter SNAP_W        = 2
+    parameter SNAP_W        = 2,
+    parameter SNAP_DATA_W   = 800
 ) (
     input                     clk,
     input                     rst_n,
@@ -58,6 +61,11 @@ module chv_bt_sva #(
     input                     boundary,
     input                     snap_read,
     input                     snap_write,
+    input                     de_restore,
+    input                     rd_restore,
+    input [  SNAP_DATA_W-1:0] snap_rdata,
+    input [  SNAP_DATA_W-1:0] rd_snap,
+    input                     capture_active,
     input [       SNAP_W-1:0] read_slot,
     input [       SNAP_W-1:0] write_slot,
     input                     capture_reg,
@@ -274,7 +282,33 @@ module chv_bt_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) snap_write && !sum_valid |-> !restore_sweep);
 
   no_restore_while_capturing :
-  assert property (@(posedge clk) disable iff (!rst_n) snap_read |-> !capture_reg);
+  assert property (@(posedge clk) disable iff (!rst_n) snap_read |-> !capture_reg && !capture_active);
+
+  // restore read in IS, data registered at the end of DE
+  restore_on_drained_pipe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snap_read && is_row == 0 |-> !de_valid && !rd_valid && !sc_valid && !wb_valid);
+
+  no_capture_behind_restore :
+  assert property (@(posedge clk) disable iff (!rst_n) de_restore || rd_restore |-> !snap_write);
+
+  restore_data_held_in_de :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      de_restore && !pipe_adv_front |=> snap_rdata === $past(
+      snap_rdata
+  ));
+
+  restore_data_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      de_restore && pipe_adv_front |=> rd_snap === $past(
+      snap_rdata
+  ));
+
+  restore_data_held_in_rd :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_restore && !pipe_adv_front |=> rd_snap === $past(
+      rd_snap
+  ));
 
   // search bounds
   trials_within_budget :
@@ -395,7 +429,8 @@ bind chv_bt chv_bt_sva #(
     .PERF_CYCLES_W(PERF_CYCLES_W),
     .PERF_SLOTS_W (PERF_SLOTS_W),
     .SNAPSHOTS    (SNAPSHOTS),
-    .SNAP_W       (SNAP_W)
+    .SNAP_W       (SNAP_W),
+    .SNAP_DATA_W  (CS_ROW_W + LANES * `CHV_POST_W)
 ) u_bt_sva (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -448,6 +483,11 @@ bind chv_bt chv_bt_sva #(
     .boundary       (searching || state_reg == ST_PRIOR || state_reg == ST_LAUNCH),
     .snap_read      (snap_read),
     .snap_write     (snap_write),
+    .de_restore     (u_pipe.de_valid_reg && u_pipe.de_restore_reg),
+    .rd_restore     (rd_restore),
+    .snap_rdata     (u_snap.rdata),
+    .rd_snap        ({rd_snap_post, rd_snap_cs}),
+    .capture_active (capture_active),
     .read_slot      (run_level_reg),
     .write_slot     (capture_slot),
     .capture_reg    (capture_reg),
