@@ -28,6 +28,7 @@ File                        Contents
 ``dv/tb/chv_drivers.svh``   bus drivers, syndrome source and result sink
 ``dv/tb/chv_env.svh``       host sequences, monitor, scoreboard, coverage
 ``dv/tb/chv_tests.svh``     the tests
+``dv/tb/chv_directed_*``    directed tests of the search and the interfaces
 ``dv/tb/tb_top.sv``         clock, reset, ``chv_top``, test selection
 ``dv/sva/chv_top_sva.sv``   port assertions, bound to ``chv_top``
 ==========================  ==================================================
@@ -117,16 +118,19 @@ cycle bound                the bound of the specification section "Cycle
 counters                   ``CNT_JOBS`` and ``CNT_FAILED`` equal to the jobs
                            and failures of a case, ``PERF_SWEEPS`` equal to
                            the sum of the jobs' sweeps, ``PERF_SLOTS`` equal
-                           to that sum times the edge count
-abort                      the header of a job aborted while decoding within
-                           ``2 * IC`` cycles of the ``ABORT`` write
+                           to ``PERF_SWEEPS`` times the edge count,
+                           ``PERF_CYCLES`` between W and 2W per sweep
+abort                      after an ``ABORT`` write to a decoding job, its
+                           header within ``2 * IC`` cycles of the write,
+                           whatever its status
 =========================  ====================================================
 
 The submit cycle is the cycle in which the later of the address and data
 handshakes of the ``JOB_SUBMIT`` write took place. The cycle bound uses the
 trial budget and trial iterations as written, also when the search is off.
-Jobs that are rejected with ``SYND_MISSING`` and jobs aborted while waiting
-are not held to the bound, because the bound gives no start for a job that
+Jobs that are rejected with ``SYND_MISSING`` or ``SYND_TIMEOUT``, jobs whose
+packet runs into the next one and jobs aborted while waiting are not held to
+the bound, because the bound gives no start for a job that
 waits for a syndrome that never comes.
 
 Port assertions
@@ -140,7 +144,9 @@ counted and reported by ``tb_top``.
 Group                  Property
 =====================  ========================================================
 reset                  every ready and valid output and ``irq`` low at the
-                       edge after any cycle with ``rst_n`` low
+                       edge after any cycle with ``rst_n`` low; the other
+                       properties are disabled up to and including the
+                       last edge that samples ``rst_n`` low
 stability              on every channel of the three buses, valid held and
                        payload stable until the transfer
 responses              an AXI4-Lite response only after an accepted request,
@@ -172,7 +178,9 @@ Test                    Purpose
                         check-node update against an independent form, and
                         decoding invariants on random codes (success implies
                         H e = s, a zero syndrome with nonnegative priors ends
-                        in one sweep, trials within the budget)
+                        in one sweep, trials within the budget), and a
+                        restore with no forced flip that continues the
+                        uninterrupted run
 ``smoke``               one small code, four jobs
 ``zero_syndrome``       zero syndromes and nonnegative priors
 ``saturated_erasures``  erased priors (0) next to saturated priors
@@ -211,8 +219,11 @@ Test                    Purpose
 ``search_random``       random codes with the search on
 ======================  ======================================================
 
-Tests that turn the search on stay out of the test list until the RTL runs
-the search.
+A reset is released by a nonblocking assignment at a clock edge, as a
+register would release it. The edge that samples ``rst_n`` low for the last
+time therefore starts its assertion attempts with ``rst_n`` already high, and
+a ``disable iff (!rst_n)`` alone does not cover it. ``chv_top_sva`` adds a
+registered copy of ``rst_n`` to its disable condition for this reason.
 
 The two late-flip tests find their table by drawing random two-row tables
 with one check per row and asking the model for the wanted case, so the
@@ -228,6 +239,107 @@ the jobs of each file. ``cases_plain`` writes
 
 The status is the header code in decimal and the correction is given as
 ``ceil(N/64)`` words of 16 hex digits, word w bit b being variable 64w+b.
+
+Directed tests
+~~~~~~~~~~~~~~
+
+The directed tests below cover the search cases and the interface rules of
+the design review. The search tests draw small tables, priors and syndromes
+until the model shows the wanted case, then run that job on the block and
+compare it with the model like any other job. A search test that finds no
+case fails.
+
+=========================  ===================================================  ========
+Test                       Checks                                               Finding
+=========================  ===================================================  ========
+``search_oscillator``      at least two variables flip in each of the last      R4, R8
+                           four plain-BP sweeps, the search pushes to level
+                           ``SNAPSHOTS - 1`` (depth ``SNAPSHOTS``) and ends
+                           invalid with trials, results and cycle bound as
+                           modelled
+``search_out_of_image``    check 0 repeated in a row of its own with the        R4
+                           opposite syndrome bit, so no correction exists.
+                           The model must end invalid, spending the whole
+                           budget (24 to 48 trials) and reaching level
+                           ``SNAPSHOTS - 1``
+``search_r2``              two-row tables whose level-0 sweep has every check   R2
+                           satisfied at its update, a late flip and a final
+                           hard decision that does not satisfy the syndrome.
+                           The model's first candidate list must hold a
+                           late-flipping variable, and the job runs trials
+``search_r3``              a ranked candidate list (K of 6 or more) holding     R3
+                           at least six offers of count 6 or more from the
+                           same row
+``search_reset_restore``   reset at 6-cycle steps around the cycle at which     none
+                           plain BP of a job with trials ends, which covers
+                           the first restore, then the same job again
+``abort_waiting``          abort of a job waiting for its syndrome, of a job    R7
+                           with one beat of its packet taken and of a job
+                           whose last beat was taken with no job ahead. Each
+                           ends aborted with no correction, its packet is
+                           drained and the next job is not affected
+``abort_race``             ``ABORT`` naming a job after its header has          S5
+                           started, with the next job (another tag) waiting,
+                           or with the next job of the same tag submitted
+                           after the write
+``abort_running``          aborts of search jobs in plain BP and in trials,     R7
+                           header within ``2 * IC``, model stopped at the
+                           reported sweep, counters
+``synd_missing``           three queued jobs with packet 1 lost, and with       S1
+                           the ``TLAST`` of packet 1 lost so that it runs
+                           into packet 2
+``synd_timeout``           ``SYND_TIMEOUT`` of 1 to 3: the header of the        S1
+                           rejected job 256 to 256 + 64 cycles per unit after
+                           its submit, the next waiting job rejected one
+                           period later, no rejection when the value is 0
+``synd_bitcount``          bit counts of 0, M - 1, M + 1, 64, 128, 134,         S2
+                           65535 and M + 32768 on a packet of the right length
+``packet_early``           a packet offered before its job is submitted is      S4
+                           not taken before the submit and then pairs
+``commit_rules``           a table write after a commit (not committed, next    R5
+                           job rejected with ``0x01``), prior writes that
+                           keep the commit, a commit request refused while a
+                           job is queued, a table write during the check
+                           pass (SLVERR, the pass result and later jobs use
+                           the old table), a prior write into the buffer of a
+                           queued job (SLVERR, the other buffer written)
+``axi_bursts``             FIXED, WRAP, burst type 3 and every size but 8       R5
+                           bytes write nothing. A burst over the reserved
+                           bytes of row 0 into row 1 and a burst past the end
+                           of a prior buffer get SLVERR and write their other
+                           beats. Read bursts of 1 to 256 beats
+``queue_full``             a fifth submit while four jobs wait is refused:      none
+                           no result, ``STATUS``, ``CNT_REFUSED``, the
+                           refused bit and ``irq``
+``settings_errors``        every out-of-range setting rejected with ``0x02``,   none
+                           the legal limits accepted, not committed reported
+                           before settings
+``worst_packing``          tables past ``E_MAX`` fail with ``EDGES``. The       R9
+                           limit tables decode three jobs (large: 315 rows of
+                           four weight-13 checks and one of weight 4, 316
+                           rows. Small: 455 rows of one weight-9 check, one of
+                           weight 1 and 56 idle rows, 512 rows)
+``reset_ports``            reset with a register write, a table burst, a        R6
+                           syndrome packet and a result packet each cut in
+                           the middle. Every port is offered a transfer in
+                           the first cycle after reset and takes none in that
+                           cycle. The held syndrome beats drain as one stray
+                           packet, and later jobs match the model
+``register_map``           reset values, every unmapped offset (SLVERR, zero    none
+                           data), RW fields, RO and WO behaviour,
+                           ``IRQ_STATUS`` write-one-to-clear, ``irq`` and its
+                           enable, completion records in order, a lost ninth
+                           record, ``CNT_CLEAR``, a read and a write issued in
+                           the same cycle (the read returns the value before
+                           the write)
+=========================  ===================================================  ========
+
+The restore property (a restore followed by a trial with no flip reproduces
+the uninterrupted run) is checked in the model self-test only. Posteriors,
+check states, U and hard decisions must match for three sweeps, and X from
+the second sweep on, because the first sweep after a restore evaluates the
+hard decision of the sweep before it. The ports cannot show it, because
+every trial forces a flip.
 
 Targets
 -------
@@ -280,6 +392,12 @@ The model takes the readings below where the specification leaves room.
   which the running sum of weights exceeds ``LANES``.
 * The first cycle after reset is the cycle in which ``rst_n`` is first high,
   which ends at the first edge that samples it high.
+* An empty ``COMPL`` read is checked for bit 31 only. The specification
+  gives no value for the other bits.
+* Only the named fields of a RW register are compared after a write.
+* A job whose decoding ends before an ``ABORT`` write takes effect (success,
+  or the end of its last sweep or parity-only pass) is compared with the
+  whole model run.
 * The checks per row (``CPW``) are 16 in the large build and 4 in the small
   build. The shared header does not carry them, so the testbench sets them
   itself.
@@ -452,3 +570,346 @@ overwritten by a register write, a corrupted seed, an abort marking the
 wrong slot, an off-by-one budget test, a trial start that ignores the
 budget, a pop that does not lower the level, a push without room, a missing
 end on a spent budget and a trial that is not counted.
+
+Backtracking targets
+--------------------
+
+``cases_search`` runs every job of a case file twice through the block, first
+with the search off and then with the search on, and the scoreboard checks
+every result of both passes against the model. The counters are checked after
+each pass as in ``cases_plain``. The results are written in the
+``cases_plain`` format to ``build/results/<case>_<label>_<build>_plain.txt``
+and ``build/results/<case>_<label>_<build>_search.txt``. The plain-BP outcome
+is taken from the search-off pass because, with the search on, the first
+trial takes the place of the parity-only pass after the last plain-BP sweep.
+
+=====================  ====================================================
+Setting                Value
+=====================  ====================================================
+depth                  ``SNAPSHOTS``
+K                      8 (``+SEARCH_K=<n>``)
+trial iterations       10 (``+SEARCH_TRIAL_ITER=<n>``)
+trial budget           32 (``+SEARCH_BUDGET=<n>``)
+window                 8
+seed                   job index plus 1
+maximum iterations     from the jobs file
+normalization          from the jobs file
+=====================  ====================================================
+
+``dv/py/search_rate.py`` reads the table, the jobs file, ``logicals.txt``
+beside it and both results files. A job fails plain BP when the correction
+of its search-off result does not satisfy H e = s. A job counts as a logical
+failure when its correction does not satisfy the syndrome or when the
+residual error has odd overlap with one of the logicals, as in
+``fp_rate.py``. The script also prints the resolved jobs that end with a
+logical error, the logical failures whose correction satisfies the syndrome
+and the number of plain-BP successes whose result the search changed. It
+exits with 1 when a status disagrees with H e = s or when a plain-BP success
+is changed, and with 2 when a file cannot be read. A missed target is
+printed as a ``MISS`` line and joins the ``TARGET MISSES`` list of the test.
+
+=========================  ================================================
+Target                     Measurement
+=========================  ================================================
+search resolution          jobs that fail plain BP and succeed with the
+                           search, over the jobs that fail plain BP, at
+                           least 0.5
+logical failure            rate with the search not above the rate without
+                           it
+=========================  ================================================
+
+Every job of the 500 in each file is run in both builds. The logical rates
+are per job. The last column counts the resolved jobs whose correction
+satisfies the syndrome but leaves a logical error.
+
+========  =====  =====  ========  ========  ========  =======  =====  =======
+Case      Label  Build  Failures  Resolved  Fraction  Without  With   Logical
+========  =====  =====  ========  ========  ========  =======  =====  =======
+bb72_r2   p010   large  23        22        0.957     0.048    0.028  12
+bb72_r2   p010   small  23        22        0.957     0.048    0.030  13
+bb72_r2   p020   large  74        71        0.959     0.166    0.096  36
+bb72_r2   p020   small  74        70        0.946     0.166    0.092  33
+bb144_r2  p008   large  32        32        1.000     0.064    0.028  14
+bb144_r2  p008   small  32        32        1.000     0.064    0.030  15
+bb144_r2  p015   large  74        69        0.932     0.148    0.074  32
+bb144_r2  p015   small  74        69        0.932     0.148    0.072  31
+========  =====  =====  ========  ========  ========  =======  =====  =======
+
+Both targets are met in every file. Note that about half of the resolved
+jobs (44 % to 59 %) end with a logical error, so the logical failure rate
+falls by less than the resolution fraction suggests.
+
+Code coverage
+-------------
+
+Line and branch coverage are measured in Verilator, because the team
+simulator counts neither. ``make coverage`` compiles the top-level testbench
+and the unit testbenches of the small build with line and user coverage,
+runs every ``top`` and ``unit`` line of the small build in
+``dv/tests/testlist.txt``, merges the data of all runs and reports each file
+of ``rtl/``. Testbench, model and assertion code is left out of the figures.
+The large build is not measured, because its Verilator compile alone takes
+over 5 minutes at reduced optimization. Both builds use the same RTL with
+other parameter values.
+
+A line is a source line of a procedural statement as Verilator counts it, so
+continuous assignments and port connections have no line count. A branch is
+one arm of an ``if`` or of a ``?:`` operator. A point that is reached in any
+instance of a module is covered.
+
+The target is 90 % of the lines and 90 % of the branches, each summed over
+all RTL files after the exclusions. ``make coverage`` fails when:
+
+* either total is below the target,
+* a test of the list fails, or a simulation leaves no coverage data,
+* a bin of the test plan's covergroups or a ``cover`` statement of the
+  assertion files is never hit and not excluded,
+* an exclusion has no reason or matches no coverage point.
+
+The target takes about 4 minutes on 8 cores, most of it in the compile.
+
+=============================  ===============================================
+Output in ``build/coverage/``  Contents
+=============================  ===============================================
+``report.txt``                 figures per file, uncovered line ranges and
+                               branch arms, every cover bin with its hits
+``annotated/``                 sources with hit counts, uncovered lines
+                               marked with ``%``
+``merged.dat``                 coverage data of all runs
+``tests/``                     one log per simulation
+=============================  ===============================================
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points of the test plan are counted from the covergroup bins that
+Verilator writes into the same coverage data, and the assertion ``cover``
+statements are counted the same way. ``get_coverage()`` returns 0 in
+Verilator, so it is not used. The bin counts agree with the ``cover`` lines
+that each test prints.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage_exclusions.txt`` holds one exclusion per line, followed by its
+reason. An RTL exclusion names a file and a line or line range, and can be
+narrowed to one branch arm (``rtl/chv_synd_intake.v:195@cond_then``). A bin
+exclusion names the bin (``cover cg_job.status_x_err.rejected_x_none``).
+Line numbers must be updated when the RTL moves. A stale entry fails the
+target.
+
+=========================  ===================================================
+Excluded                   Reason
+=========================  ===================================================
+state ``default`` arms     every state is named in the case, in
+                           ``chv_bt``, ``chv_bt_search`` and
+                           ``chv_code_check``
+wait counter saturation    needs 2^32 cycles of one waiting job
+status and error pairs     only a rejected job has a nonzero error code, and
+                           every rejection has one (19 bins)
+stalled rejected result    a rejected job has no correction to stall
+=========================  ===================================================
+
+Results
+~~~~~~~
+
+=====================  ==============  ===============
+File                   Lines           Branches
+=====================  ==============  ===============
+``chv_bt.v``           33/33           59/60
+``chv_bt_pipe.v``      37/37           34/34
+``chv_bt_search.v``    17/17           17/18
+``chv_bt_snap.v``      10/10           6/6
+``chv_cnu.v``          57/57           26/26
+``chv_code.v``         69/69           54/54
+``chv_code_check.v``   140/140         54/54
+``chv_osc.v``          25/25           24/24
+``chv_osc_merge.v``    14/14           12/12
+``chv_ram_1p.v``       1/1             4/4
+``chv_ram_2p.v``       2/2             6/6
+``chv_regs_q.v``       82/91           98/98
+``chv_synd_format.v``  27/27           8/8
+``chv_synd_gather.v``  0/0             2/2
+``chv_synd_intake.v``  42/42           53/53
+``chv_synd_parity.v``  27/27           16/16
+``chv_vnu.v``          9/9             35/36
+``chv_vnu_bank.v``     15/15           22/22
+total                  607/616 (98.5)  530/533 (99.4)
+=====================  ==============  ===============
+
+Every assertion ``cover`` statement is hit. Five bins of the test plan are
+not, so the target fails until tests reach them.
+
+=======================================  =====================================
+Miss                                     Test that can reach it
+=======================================  =====================================
+``chv_regs_q``: read-back of
+``CODE_N``, ``CODE_M``, ``JOB_BUDGET``,
+``JOB_MISC``, ``JOB_SEED``,              a write and read-back of every RW
+``SYND_TIMEOUT`` and ``IRQ_ENABLE``      register in ``errors_basic``
+``chv_bt``: ``ST_RESULT`` waiting for    none known, because ``chv_bt``
+``res_ready``                            leaves ``ST_SEND`` only after
+                                         ``result_done``
+``chv_bt_search``: ``S_POP`` with        a search pop while ``stop`` is high
+``stop`` high and no outcome             in ``search_random``
+``chv_vnu``: forcing from a prior        ``search_random`` with priors written
+written as -32                           as -32 on forced variables
+``stalled_x_aborted``                    ``abort_decoding`` with ``m_axis``
+                                         stalled during the correction
+``drained_x_one``, ``drained_x_more``    stray packets of one beat and of
+                                         three or more beats
+``missing_x_one``, ``missing_x_more``    ``SYND_MISSING`` on codes with one
+                                         and with three or more syndrome beats
+=======================================  =====================================
+
+Mutation testing
+----------------
+
+The mutation test measures whether the tests see a fault in the RTL of the
+units. The faults are listed in ``dv/mutants/table.tsv``, one changed line
+each. They are deliberate test bugs, and every one is applied only to a copy
+of ``rtl/`` in the build folder. The product holds no switch for them.
+
+The table holds 30 rows, 15 on control lines and 15 on datapath lines. It is
+committed before any run. A row leaves it only when its copy does not build
+or its line is gone from the RTL, and later draws only add rows.
+
+=========  ==============================================================
+Column     Contents
+=========  ==============================================================
+id         ``m01`` onwards, in file and line order of the draw
+file       RTL file, relative to the repository
+line       line number in the commit of the next column
+commit     commit that the line was drawn from
+unit       ``bt``, ``cnu``, ``code``, ``osc``, ``regs_q``, ``synd`` or
+           ``vnu``
+class      ``control`` or ``datapath``
+operator   name of the change, from the operator table below
+old        the line as drawn, without its indentation
+new        the line with the fault
+test       the test that must catch the fault, as a test list entry
+           (kind, build, name, seed)
+status     ``open``, ``killed``, ``survived``, ``equivalent`` or ``waived``,
+           the last two followed by the reason
+=========  ==============================================================
+
+Drawing
+~~~~~~~
+
+``dv/mutants/draw.py`` reads the RTL of the units from a commit (``HEAD``
+by default), so that uncommitted edits are never drawn. Every
+``rtl/chv_*.v`` is read except ``chv_top.v`` and the RAM wrappers. A
+candidate line is an assignment or an ``if`` condition to which at least
+one operator applies. The reset test itself (``if (!rst_n)``), loop headers
+and generate conditions are left out, but the assignments of a reset branch
+are candidates.
+
+A line is control when it assigns a signal, or tests a condition, whose name
+contains a handshake, enable, counter, pointer, stall, hold, start, end or
+abort word (the list is in the script). A line that reads a state register
+or counts a register up or down is also control. Every other candidate is
+datapath. The 15 lines of each class are drawn with ``shuf``, whose random
+source is an AES-CTR stream keyed by the seed string in the script, so the
+draw can be repeated.
+
+==============  =========================================================
+Operator        Change
+==============  =========================================================
+``eq``, ``ne``  ``==`` and ``!=`` swapped
+``le``, ``ge``  ``<=`` to ``<``, ``>=`` to ``>``
+``lt``, ``gt``  ``<`` to ``<=``, ``>`` to ``>=``
+``land``        ``&&`` to ``||``
+``lor``         ``||`` to ``&&``
+``and``         binary ``&`` to ``|``
+``or``          binary ``|`` to ``&``
+``xor``         ``^`` to ``~^``
+``add``         binary ``+`` to ``-``, outside bit selects
+``sub``         binary ``-`` to ``+``, outside bit selects
+``not``         one ``~`` or ``!`` removed
+``const``       a constant moved by one, a one-bit constant inverted
+``index``       a constant bit index moved by one
+``cond``        an ``if`` condition inverted
+==============  =========================================================
+
+An operator acts on the first place where it applies, in the right-hand
+side of an assignment or in the condition of an ``if``. Replication counts
+are never changed. Of the operators that apply to a line, in the order of
+the table, the one at the position given by the line number modulo their
+count is used.
+
+Running
+~~~~~~~
+
+``make mutants`` runs every row, and ``MUTANTS="m04 m26"`` selects rows.
+For each row ``dv/mutants/run.sh`` copies ``rtl/``, follows the line
+from its commit to the working tree with ``git diff``, checks that it still
+reads as the old text, writes the new text into the copy and runs the row's
+test on the copy through ``dv/run_tests.py --rtl-dir``. A line inside a
+changed hunk is gone. Every test
+named in the table also runs once on an unchanged copy, because a test that
+fails without the fault can kill nothing. The rows run in parallel on
+``MUTANT_JOBS`` slots (all cores by default).
+
+===========  ===========================================================
+Result       Meaning
+===========  ===========================================================
+killed       the test failed on a check: an ``ERROR`` line of the
+             testbench, a failed assertion or the cycle watchdog
+survived     the test passed
+build-error  the copy does not compile, and the row leaves the table
+gone         the line no longer reads as the old text, and the row leaves
+             the table
+timeout      the wall-clock limit (``MUTANT_TIMEOUT``, 900 s) stopped the
+             run
+error        the run failed with no check firing
+unjudged     the test fails on the unchanged copy as well
+===========  ===========================================================
+
+Only ``killed`` is a kill. A row whose status is ``equivalent`` or
+``waived`` is listed with its reason and not run. A row that is listed in
+``dv/tests/known_issues.txt`` as ``<id> mutant <reason>`` is run, and when
+it is not killed it is reported as ``KNOWN`` and does not fail the target.
+The target prints one line per row, a ``N killed, N survived`` line and a
+line with the equivalent, waived, known and failing counts, and writes
+``build/mutants/results.tsv``. It fails when any other row is not killed or
+when more than two rows are waived.
+
+Proofs of equivalence
+~~~~~~~~~~~~~~~~~~~~~
+
+A survivor that no test can catch is shown equivalent with a miter.
+``dv/mutants/prove.sh <id>`` builds the copy of the row, renames the
+modules of the faulty file, and writes a harness that holds the unchanged
+and the faulty unit with shared inputs. The first cycle is a reset, and
+later cycles may reset again. Every output is asserted equal from the end
+of the first reset. Registers without a reset start at zero in both units,
+so the proof covers that one power-up state. The harness is proved with
+``abc pdr`` after ``scorr`` in SymbiYosys, with the small build. A task can
+be named as the second argument (``prove`` for k-induction, ``bmc``), and
+only a passing ``pdr`` or ``prove`` task counts as a proof.
+
+A fault in a reset value changes an output of its unit, so such a row is
+proved in steps, listed in ``dv/mutants/proofs/steps.tsv``. One step
+compares the output only while it is valid (``--when``). The other takes
+the unit that reads the output, in two faultless copies whose inputs
+differ only while it is not valid (``--consumer``). A row that needs
+assumptions on its environment has its own harness in
+``dv/mutants/proofs/<id>.sv``.
+
+=====  ======================================================================
+Row    Proof
+=====  ======================================================================
+m23    ``chv_synd_intake`` miter of every output, passed
+m15    ``chv_osc`` miter of every output, passed
+m25    ``chv_synd_parity`` with ``sum_exact`` compared under ``sum_valid``,
+       passed. The ``chv_bt`` step runs out of memory while its AIG is built
+m01    ``chv_synd_format`` consumer of ``res_sweeps`` under ``res_valid``,
+       passed. The ``chv_bt`` step runs out of memory while its AIG is built
+m07    the ``chv_code`` miter was stopped at 6 GB while its AIG was built,
+       so m09 has no proof either
+m30    ``chv_vnu_bank`` harness, passed under two assumptions that are not
+       proved of ``chv_vnu``: a row is never loaded in the cycle of a visit,
+       and a row is visited with its first flag before any other visit
+=====  ======================================================================
+
+A unit's rows join CI in the same change in which its own tests first pass.

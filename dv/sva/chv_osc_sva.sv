@@ -34,6 +34,13 @@ module chv_osc_sva #(
     input logic                    best_load,
     input logic [K_MAX*WORD_W-1:0] best_list
 );
+  // checks start two edges after reset release, since rst_n may rise on a clock edge
+  logic reset_settled = 1'b0;
+  logic reset_released = 1'b0;
+  always @(posedge clk) begin
+    reset_released <= rst_n;
+    reset_settled  <= reset_released && rst_n;
+  end
 
   localparam int LATENCY = 6;
   localparam int RUN = 4;
@@ -92,55 +99,67 @@ module chv_osc_sva #(
 
   // lfsr
   lfsr_not_zero :
-  assert property (disable iff (!rst_n) lfsr != '0);
+  assert property (disable iff (!rst_n || !reset_settled) lfsr != '0);
 
   lfsr_seed_loaded :
-  assert property (disable iff (!rst_n) seed_load |=> lfsr == (($past(
+  assert property (disable iff (!rst_n || !reset_settled) seed_load |=> lfsr == (($past(
       seed
   ) == '0) ? 16'd1 : $past(
       seed
   )));
 
   lfsr_steps_per_row :
-  assert property (disable iff (!rst_n) !seed_load && os_valid |=> lfsr == lfsr_step($past(lfsr)));
+  assert property (disable iff (!rst_n || !reset_settled) !seed_load && os_valid |=> lfsr == lfsr_step(
+      $past(lfsr)
+  ));
 
   lfsr_holds_between_rows :
-  assert property (disable iff (!rst_n) !seed_load && !os_valid |=> $stable(lfsr));
+  assert property (disable iff (!rst_n || !reset_settled) !seed_load && !os_valid |=> $stable(
+      lfsr
+  ));
 
   // filter
   forced_never_offered :
-  assert property (disable iff (!rst_n) os_valid |=> (a_offer & $past(forced_offer)) == '0);
+  assert property (disable iff (!rst_n || !reset_settled) os_valid |=> (a_offer & $past(
+      forced_offer
+  )) == '0);
 
   // ordering
   stage_runs_sorted :
-  assert property (disable iff (!rst_n) runs_load |=> runs_sorted(runs, RUN));
+  assert property (disable iff (!rst_n || !reset_settled) runs_load |=> runs_sorted(runs, RUN));
 
   stage_lists_sorted :
-  assert property (disable iff (!rst_n) lists_load |=> runs_sorted(lists, K_MAX));
+  assert property (disable iff (!rst_n || !reset_settled) lists_load |=> runs_sorted(lists, K_MAX));
 
   row_list_sorted :
-  assert property (disable iff (!rst_n) row_load |=> sorted(row_list));
+  assert property (disable iff (!rst_n || !reset_settled) row_load |=> sorted(row_list));
 
   running_list_sorted :
-  assert property (disable iff (!rst_n) best_load |=> sorted(best_list));
+  assert property (disable iff (!rst_n || !reset_settled) best_load |=> sorted(best_list));
 
   // list handover
   list_after_last_row :
-  assert property (disable iff (!rst_n) os_valid && os_last_row |-> ##LATENCY list_valid);
+  assert property (disable iff (!rst_n || !reset_settled) os_valid && os_last_row |-> ##LATENCY list_valid);
 
   list_only_after_last_row :
-  assert property (disable iff (!rst_n) list_valid |-> $past(os_valid && os_last_row, LATENCY));
+  assert property (disable iff (!rst_n || !reset_settled) list_valid |-> $past(
+      os_valid && os_last_row, LATENCY
+  ));
 
   list_count_in_range :
-  assert property (disable iff (!rst_n) list_valid |-> list_count <= $past(
+  assert property (disable iff (!rst_n || !reset_settled) list_valid |-> list_count <= $past(
       job_k, LATENCY
   ) && list_count <= K_MAX);
 
   list_tail_clear :
-  assert property (disable iff (!rst_n) list_valid |-> tail_clear);
+  assert property (disable iff (!rst_n || !reset_settled) list_valid |-> tail_clear);
 
   list_held :
-  assert property (disable iff (!rst_n) !list_valid |-> $stable(list_count) && $stable(list_var));
+  assert property (disable iff (!rst_n || !reset_settled) !list_valid |-> $stable(
+      list_count
+  ) && $stable(
+      list_var
+  ));
 
 endmodule
 

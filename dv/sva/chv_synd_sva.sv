@@ -39,6 +39,13 @@ module chv_synd_sva #(
     input logic       buf_write,
     input logic       buf_write_sel
 );
+  // checks start two edges after reset release, since rst_n may rise on a clock edge
+  logic reset_settled = 1'b0;
+  logic reset_released = 1'b0;
+  always @(posedge clk) begin
+    reset_released <= rst_n;
+    reset_settled  <= reset_released && rst_n;
+  end
 
   default clocking cb @(posedge clk);
   endclocking
@@ -87,7 +94,7 @@ module chv_synd_sva #(
 
   // s_axis source rules
   s_axis_payload_held :
-  assert property (disable iff (!rst_n)
+  assert property (disable iff (!rst_n || !reset_settled)
     s_axis_tvalid && !s_axis_tready |=> s_axis_tvalid && $stable(
       s_axis_tdata
   ) && $stable(
@@ -97,14 +104,14 @@ module chv_synd_sva #(
   ));
 
   s_axis_ready_needs_free_buffer :
-  assert property (disable iff (!rst_n) s_first && s_axis_tready |-> buf_busy != 2'b11);
+  assert property (disable iff (!rst_n || !reset_settled) s_first && s_axis_tready |-> buf_busy != 2'b11);
 
   stray_one_per_packet :
-  assert property (disable iff (!rst_n) stray_pulse |-> $past(s_first && s_hs));
+  assert property (disable iff (!rst_n || !reset_settled) stray_pulse |-> $past(s_first && s_hs));
 
   // m_axis
   m_axis_payload_held :
-  assert property (disable iff (!rst_n)
+  assert property (disable iff (!rst_n || !reset_settled)
     m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
       m_axis_tdata
   ) && $stable(
@@ -114,55 +121,59 @@ module chv_synd_sva #(
   ));
 
   m_axis_no_gap :
-  assert property (disable iff (!rst_n) m_hs && !m_axis_tlast |=> m_axis_tvalid && $stable(
+  assert property (disable iff (!rst_n || !reset_settled) m_hs && !m_axis_tlast |=> m_axis_tvalid && $stable(
       m_axis_tuser
   ));
 
   m_axis_tag_in_header :
-  assert property (disable iff (!rst_n) m_axis_tvalid |-> m_axis_tuser == m_axis_tdata[7:0] ||
+  assert property (disable iff (!rst_n || !reset_settled) m_axis_tvalid |-> m_axis_tuser == m_axis_tdata[7:0] ||
       m_beats != 0);
 
   m_axis_packet_length :
-  assert property (disable iff (!rst_n) m_hs && m_axis_tlast |-> m_beats + 1 == m_expected);
+  assert property (disable iff (!rst_n || !reset_settled) m_hs && m_axis_tlast |-> m_beats + 1 == m_expected);
 
   m_axis_last_ends :
-  assert property (disable iff (!rst_n) m_hs && m_axis_tlast |=> !m_axis_tvalid);
+  assert property (disable iff (!rst_n || !reset_settled) m_hs && m_axis_tlast |=> !m_axis_tvalid);
 
   handover_starts_packet :
-  assert property (disable iff (!rst_n) res_valid && res_ready |=> m_axis_tvalid && result_busy);
+  assert property (disable iff (!rst_n || !reset_settled) res_valid && res_ready |=> m_axis_tvalid && result_busy);
 
   no_handover_while_busy :
-  assert property (disable iff (!rst_n) result_busy |-> !res_ready);
+  assert property (disable iff (!rst_n || !reset_settled) result_busy |-> !res_ready);
 
   done_after_last_beat :
-  assert property (disable iff (!rst_n) m_hs && m_axis_tlast |=> result_done);
+  assert property (disable iff (!rst_n || !reset_settled) m_hs && m_axis_tlast |=> result_done);
 
   done_one_per_packet :
-  assert property (disable iff (!rst_n) result_done |-> $past(m_hs && m_axis_tlast));
+  assert property (disable iff (!rst_n || !reset_settled) result_done |-> $past(
+      m_hs && m_axis_tlast
+  ));
 
   // sweep summary
   summary_after_last_row :
-  assert property (disable iff (!rst_n) pa_valid && pa_last_row |=> sum_valid);
+  assert property (disable iff (!rst_n || !reset_settled) pa_valid && pa_last_row |=> sum_valid);
 
   summary_one_per_sweep :
-  assert property (disable iff (!rst_n) sum_valid |-> $past(pa_valid && pa_last_row));
+  assert property (disable iff (!rst_n || !reset_settled) sum_valid |-> $past(
+      pa_valid && pa_last_row
+  ));
 
   // buffer ownership
   head_status_exclusive :
-  assert property (disable iff (!rst_n) head_synd_ready |-> head_synd_err == 8'h00);
+  assert property (disable iff (!rst_n || !reset_settled) head_synd_ready |-> head_synd_err == 8'h00);
 
   head_buffer_not_written :
-  assert property (disable iff (!rst_n)
+  assert property (disable iff (!rst_n || !reset_settled)
     head_synd_ready && buf_write |-> buf_write_sel != head_synd_buf);
 
   run_buffer_not_written :
-  assert property (disable iff (!rst_n) run_owned && buf_write |-> buf_write_sel != run_buf);
+  assert property (disable iff (!rst_n || !reset_settled) run_owned && buf_write |-> buf_write_sel != run_buf);
 
   run_buffer_gathered :
-  assert property (disable iff (!rst_n) run_owned |-> job_synd_buf == run_buf);
+  assert property (disable iff (!rst_n || !reset_settled) run_owned |-> job_synd_buf == run_buf);
 
   written_buffer_owned :
-  assert property (disable iff (!rst_n) buf_write && !s_axis_tlast |=> buf_busy[$past(
+  assert property (disable iff (!rst_n || !reset_settled) buf_write && !s_axis_tlast |=> buf_busy[$past(
       buf_write_sel
   )]);
 

@@ -62,7 +62,11 @@ module chv_top_sva (
     input logic irq
 );
 
-  int failures = 0;
+  int   failures = 0;
+
+  // rst_n released by the edge that ends reset is already high when that edge's attempts start
+  logic rst_seen = 1'b0;
+  always @(posedge clk) rst_seen <= rst_n;
 
   wire lite_aw = s_axil_awvalid && s_axil_awready;
   wire lite_w = s_axil_wvalid && s_axil_wready;
@@ -135,10 +139,10 @@ module chv_top_sva (
       committed_n <= 0;
     end else begin
       lite_aw_count <= lite_aw_count + lite_aw;
-      lite_w_count <= lite_w_count + lite_w;
-      lite_b_count <= lite_b_count + lite_b;
+      lite_w_count  <= lite_w_count + lite_w;
+      lite_b_count  <= lite_b_count + lite_b;
       lite_ar_count <= lite_ar_count + lite_ar;
-      lite_r_count <= lite_r_count + lite_r;
+      lite_r_count  <= lite_r_count + lite_r;
 
       if (lite_perform) begin
         lite_addr_held <= 0;
@@ -158,7 +162,7 @@ module chv_top_sva (
 
       if (mem_aw) begin
         mem_aw_open <= 1;
-        mem_aw_id <= s_axi_awid;
+        mem_aw_id   <= s_axi_awid;
       end
       if (mem_w && s_axi_wlast) mem_wlast_seen <= 1;
       if (mem_b) begin
@@ -168,9 +172,9 @@ module chv_top_sva (
 
       if (mem_ar) begin
         mem_ar_open <= 1;
-        mem_ar_id <= s_axi_arid;
-        mem_ar_len <= s_axi_arlen;
-        mem_r_beat <= 0;
+        mem_ar_id   <= s_axi_arid;
+        mem_ar_len  <= s_axi_arlen;
+        mem_r_beat  <= 0;
       end
       if (mem_r) begin
         mem_r_beat <= mem_r_beat + 1;
@@ -180,7 +184,7 @@ module chv_top_sva (
       if (result_beat) begin
         result_index <= m_axis_tlast ? 0 : result_index + 1;
         if (result_index == 0) begin
-          result_tag <= m_axis_tuser;
+          result_tag  <= m_axis_tuser;
           result_corr <= m_axis_tdata[12];
         end
       end
@@ -188,136 +192,179 @@ module chv_top_sva (
   end
 
   // reset, the edge after a low sample is also the first cycle after the rise
-  reset_quiet: assert property (@(posedge clk) !rst_n |=> !outputs_busy)
+  reset_quiet :
+  assert property (@(posedge clk) !rst_n |=> !outputs_busy)
   else begin
     failures++;
     $error("a ready, valid or irq output is high during reset or in the first cycle after it");
   end
 
   // valid and payload held until the transfer
-  lite_aw_stable: assert property (@(posedge clk) disable iff (!rst_n)
-      s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(s_axil_awaddr))
+  lite_aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen)
+      s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(
+      s_axil_awaddr
+  ))
   else begin
     failures++;
     $error("s_axil AW dropped or changed before the transfer");
   end
 
-  lite_w_stable: assert property (@(posedge clk) disable iff (!rst_n)
-      s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid && $stable(s_axil_wdata))
+  lite_w_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen)
+      s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid && $stable(
+      s_axil_wdata
+  ))
   else begin
     failures++;
     $error("s_axil W dropped or changed before the transfer");
   end
 
-  lite_b_stable: assert property (@(posedge clk) disable iff (!rst_n)
-      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp))
+  lite_b_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen)
+      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
+      s_axil_bresp
+  ))
   else begin
     failures++;
     $error("s_axil B dropped or changed before the transfer");
   end
 
-  lite_ar_stable: assert property (@(posedge clk) disable iff (!rst_n)
-      s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(s_axil_araddr))
+  lite_ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen)
+      s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(
+      s_axil_araddr
+  ))
   else begin
     failures++;
     $error("s_axil AR dropped or changed before the transfer");
   end
 
-  lite_r_stable: assert property (@(posedge clk) disable iff (!rst_n)
-      s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable({s_axil_rdata, s_axil_rresp}))
+  lite_r_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen)
+      s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+      {s_axil_rdata, s_axil_rresp}
+  ))
   else begin
     failures++;
     $error("s_axil R dropped or changed before the transfer");
   end
 
-  mem_aw_stable: assert property (@(posedge clk) disable iff (!rst_n)
+  mem_aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen)
       s_axi_awvalid && !s_axi_awready |=> s_axi_awvalid &&
-      $stable({s_axi_awid, s_axi_awaddr, s_axi_awlen, s_axi_awsize, s_axi_awburst}))
+      $stable(
+      {s_axi_awid, s_axi_awaddr, s_axi_awlen, s_axi_awsize, s_axi_awburst}
+  ))
   else begin
     failures++;
     $error("s_axi AW dropped or changed before the transfer");
   end
 
-  mem_w_stable: assert property (@(posedge clk) disable iff (!rst_n)
-      s_axi_wvalid && !s_axi_wready |=> s_axi_wvalid && $stable({s_axi_wdata, s_axi_wstrb, s_axi_wlast}))
+  mem_w_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen)
+      s_axi_wvalid && !s_axi_wready |=> s_axi_wvalid && $stable(
+      {s_axi_wdata, s_axi_wstrb, s_axi_wlast}
+  ))
   else begin
     failures++;
     $error("s_axi W dropped or changed before the transfer");
   end
 
-  mem_b_stable: assert property (@(posedge clk) disable iff (!rst_n)
-      s_axi_bvalid && !s_axi_bready |=> s_axi_bvalid && $stable({s_axi_bid, s_axi_bresp}))
+  mem_b_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen)
+      s_axi_bvalid && !s_axi_bready |=> s_axi_bvalid && $stable(
+      {s_axi_bid, s_axi_bresp}
+  ))
   else begin
     failures++;
     $error("s_axi B dropped or changed before the transfer");
   end
 
-  mem_ar_stable: assert property (@(posedge clk) disable iff (!rst_n)
+  mem_ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen)
       s_axi_arvalid && !s_axi_arready |=> s_axi_arvalid &&
-      $stable({s_axi_arid, s_axi_araddr, s_axi_arlen, s_axi_arsize, s_axi_arburst}))
+      $stable(
+      {s_axi_arid, s_axi_araddr, s_axi_arlen, s_axi_arsize, s_axi_arburst}
+  ))
   else begin
     failures++;
     $error("s_axi AR dropped or changed before the transfer");
   end
 
-  mem_r_stable: assert property (@(posedge clk) disable iff (!rst_n)
-      s_axi_rvalid && !s_axi_rready |=> s_axi_rvalid && $stable({s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast}))
+  mem_r_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen)
+      s_axi_rvalid && !s_axi_rready |=> s_axi_rvalid && $stable(
+      {s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast}
+  ))
   else begin
     failures++;
     $error("s_axi R dropped or changed before the transfer");
   end
 
-  synd_stable: assert property (@(posedge clk) disable iff (!rst_n)
-      s_axis_tvalid && !s_axis_tready |=> s_axis_tvalid && $stable({s_axis_tdata, s_axis_tuser, s_axis_tlast}))
+  synd_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen)
+      s_axis_tvalid && !s_axis_tready |=> s_axis_tvalid && $stable(
+      {s_axis_tdata, s_axis_tuser, s_axis_tlast}
+  ))
   else begin
     failures++;
     $error("s_axis dropped or changed before the transfer");
   end
 
-  result_stable: assert property (@(posedge clk) disable iff (!rst_n)
-      m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable({m_axis_tdata, m_axis_tuser, m_axis_tlast}))
+  result_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen)
+      m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
+      {m_axis_tdata, m_axis_tuser, m_axis_tlast}
+  ))
   else begin
     failures++;
     $error("m_axis dropped or changed before the transfer");
   end
 
   // one response per request
-  lite_b_owed: assert property (@(posedge clk) disable iff (!rst_n)
+  lite_b_owed :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen)
       s_axil_bvalid |-> lite_aw_count > lite_b_count && lite_w_count > lite_b_count)
   else begin
     failures++;
     $error("s_axil write response without a performed write");
   end
 
-  lite_r_owed: assert property (@(posedge clk) disable iff (!rst_n)
+  lite_r_owed :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen)
       s_axil_rvalid |-> lite_ar_count > lite_r_count)
   else begin
     failures++;
     $error("s_axil read data without a read request");
   end
 
-  mem_one_burst: assert property (@(posedge clk) disable iff (!rst_n)
+  mem_one_burst :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen)
       mem_aw_open && !mem_b |-> !s_axi_awready)
   else begin
     failures++;
     $error("s_axi AWREADY high while a write burst is open");
   end
 
-  mem_b_owed: assert property (@(posedge clk) disable iff (!rst_n)
+  mem_b_owed :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen)
       s_axi_bvalid |-> mem_aw_open && mem_wlast_seen && s_axi_bid == mem_aw_id)
   else begin
     failures++;
     $error("s_axi write response without a complete burst, or with the wrong BID");
   end
 
-  mem_r_owed: assert property (@(posedge clk) disable iff (!rst_n)
+  mem_r_owed :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen)
       s_axi_rvalid |-> mem_ar_open && s_axi_rid == mem_ar_id && s_axi_rdata == 64'd0 && s_axi_rresp == 2'b10)
   else begin
     failures++;
     $error("s_axi read beat without a request, or not zero data with SLVERR");
   end
 
-  mem_r_last: assert property (@(posedge clk) disable iff (!rst_n)
+  mem_r_last :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen)
       s_axi_rvalid |-> s_axi_rlast == (mem_r_beat == mem_ar_len))
   else begin
     failures++;
@@ -325,28 +372,32 @@ module chv_top_sva (
   end
 
   // result packet framing
-  header_first: assert property (@(posedge clk) disable iff (!rst_n)
+  header_first :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen)
       m_axis_tvalid && result_index == 0 |-> !m_axis_tlast && m_axis_tdata[7:0] == m_axis_tuser)
   else begin
     failures++;
     $error("m_axis header beat 0 with TLAST or a tag unlike TUSER");
   end
 
-  header_second: assert property (@(posedge clk) disable iff (!rst_n)
+  header_second :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen)
       m_axis_tvalid && result_index == 1 |-> m_axis_tlast == !result_corr && m_axis_tdata[63:24] == 40'd0)
   else begin
     failures++;
     $error("m_axis header beat 1 framing");
   end
 
-  result_tag_held: assert property (@(posedge clk) disable iff (!rst_n)
+  result_tag_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen)
       m_axis_tvalid && result_index != 0 |-> m_axis_tuser == result_tag)
   else begin
     failures++;
     $error("m_axis TUSER changed inside a packet");
   end
 
-  correction_length: assert property (@(posedge clk) disable iff (!rst_n)
+  correction_length :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen)
       m_axis_tvalid && result_index >= 2 |-> m_axis_tlast == (result_index == 1 + corr_beats))
   else begin
     failures++;

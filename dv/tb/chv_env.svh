@@ -442,11 +442,14 @@ class chv_env;
     if (exp.fixed != null) want = exp.fixed;
     else begin
       // an abort during decoding ends the job at the sweep its header reports
-      if (exp.abort_after < 0) exp.abort_after = got.sweeps;
+      if (exp.abort_after < 0) exp.abort_after = got.status == ST_ABORTED ? got.sweeps : 0;
       if (exp.abort_after == 0 && got.status == ST_ABORTED && got.sweeps == 0)
         want = chv_model::aborted_early(exp.job.tag);
-      else
+      else begin
+        chv_model::trace = $test$plusargs("SEARCH_TRACE");
         want = exp.model.decode(exp.job, exp.prior, exp.synd, exp.abort_after);
+        chv_model::trace = 0;
+      end
       model_sweeps += want.sweeps;
       model_slots += longint'(want.sweeps) * exp.code.edges;
       model_parity_passes += want.parity_pass;
@@ -473,12 +476,13 @@ class chv_env;
         chv_log::error($sformatf("job %0d tag %0d: correction bits at or above N are set", exp.index, got.tag));
 
     if (exp.check_bound) check_bound(exp);
-    if (exp.abort_cycle != 0 && got.status == ST_ABORTED && exp.code != null &&
+    if (exp.abort_cycle != 0 && exp.code != null && first_beat_cycle > exp.abort_cycle &&
         first_beat_cycle - exp.abort_cycle > 2 * exp.code.ic())
       chv_log::error($sformatf("job %0d tag %0d: aborted header %0d cycles after the abort write, limit %0d",
                                exp.index, got.tag, first_beat_cycle - exp.abort_cycle, 2 * exp.code.ic()));
     cov.job(got, exp.job.norm, stalled_now);
     if (want.deepest > 0) cov.hit($sformatf("search pushed level %0d", want.deepest));
+    if (got.status == ST_ABORTED && got.trials > 0) cov.hit("aborted in a trial");
     if (results_fd != 0 && exp.fixed == null)
       write_result(exp.index, got);
     last_result_cycle = ctl.cycle;

@@ -2,11 +2,13 @@ class chv_offer;
   int variable;
   int count;
   int key;
+  int row;
 
-  function new(int variable, int count, int key);
+  function new(int variable, int count, int key, int row = 0);
     this.variable = variable;
     this.count = count;
     this.key = key;
+    this.row = row;
   endfunction
 
   // ranking order: count, then key, then lower index
@@ -52,12 +54,16 @@ class chv_model;
   int sweep_late;
   int sweep_fast;
   chv_offer offers[$];
+  chv_offer all_offers[$];
+  int late_vars[$];
   int cands[$];
 
   // statistics for coverage and targets
   int total_late;
   int total_slots;
   int total_sweeps;
+  int strong_row_max;
+  static bit trace;
 
   function new(chv_code code);
     this.code = code;
@@ -178,6 +184,7 @@ class chv_model;
     foreach (sign[i]) sign[i] = 0;
     lfsr = job.seed == 0 ? 16'd1 : job.seed;
     forced.delete();
+    strong_row_max = 0;
   endfunction
 
   // one sweep over rows 0 to W-1
@@ -191,6 +198,7 @@ class chv_model;
     sweep_late = 0;
     sweep_fast = 0;
     offers.delete();
+    late_vars.delete();
 
     for (int r = 0; r < code.w; r++) begin
       bit [15:0] key_base = lfsr;
@@ -232,13 +240,14 @@ class chv_model;
           sign[index] = s_out[j];
           post[v] = p_out[j];
           sweep_late += late;
+          if (late) late_vars.push_back(v);
           touch[v] = (code.first_occ[index] ? 1'b0 : touch[v]) | fast | late;
           if (code.last_occ[index]) begin
             hist[v] = {hist[v][6:0], hd_new ^ hard[v]};
             hard[v] = hd_new;
             if (want_offers && touch[v] && !forced.exists(v)) begin
               bit [15:0] key = key_base ^ 16'((start + j) * 16'h9E37);
-              chv_offer offer = new(v, popcount(hist[v], window), int'(key));
+              chv_offer offer = new(v, popcount(hist[v], window), int'(key), r);
               offers.push_back(offer);
             end
           end
@@ -249,17 +258,23 @@ class chv_model;
     end
 
     sweep_u = sweep_fast + sweep_late;
+    all_offers = offers;
     total_late += sweep_late;
     total_sweeps++;
   endfunction
 
   // best K offers of the last sweep
   function void rank_offers(int k);
+    int row_strong[int];
     cands.delete();
     for (int i = 0; i < k && offers.size() > 0; i++) begin
       int best = 0;
       for (int j = 1; j < offers.size(); j++) if (offers[j].beats(offers[best])) best = j;
       cands.push_back(offers[best].variable);
+      if (offers[best].count >= 6) begin
+        row_strong[offers[best].row] = row_strong.exists(offers[best].row) ? row_strong[offers[best].row] + 1 : 1;
+        if (row_strong[offers[best].row] > strong_row_max) strong_row_max = row_strong[offers[best].row];
+      end
       offers.delete(best);
     end
   endfunction
@@ -325,6 +340,11 @@ class chv_model;
         if (search) begin
           rank_offers(job.k);
           level0 = save(sweep_u);
+          res.first_cands = cands;
+          res.first_sweep = k;
+          res.first_late = late_vars;
+          res.first_fast = sweep_fast;
+          res.first_satisfied = code.satisfies(hard, synd);
         end
       end
       previous_plain = 1;
@@ -351,6 +371,9 @@ class chv_model;
         variable = level.cands[level.next];
         level.next++;
         res.trials++;
+        if (trace)
+          $display("model trial %0d: level %0d candidate %0d of %0d, variable %0d, sweep %0d", res.trials,
+                   levels.size() - 1, level.next, level.cands.size(), variable, k + 1);
 
         forced.delete();
         foreach (levels[i]) if (levels[i].pushed_by >= 0) forced[levels[i].pushed_by] = 1;
@@ -392,6 +415,9 @@ class chv_model;
         if (trial_best != null && levels.size() < job.depth) begin
           trial_best.pushed_by = variable;
           levels.push_back(trial_best);
+          if (trace)
+            $display("model push: level %0d with U %0d and %0d candidates", levels.size() - 1, trial_best.u,
+                     trial_best.cands.size());
           if (levels.size() - 1 > res.deepest) res.deepest = levels.size() - 1;
         end
       end

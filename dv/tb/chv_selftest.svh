@@ -290,12 +290,75 @@ class chv_selftest;
                             count, successes, searched, search_wins, parity_passes));
   endfunction
 
+  // a restore with no forcing continues the uninterrupted run
+  static function void restore_cases(int count);
+    int compared = 0;
+    for (int trial = 0; trial < count; trial++) begin
+      chv_code_gen gen = new();
+      chv_prior_gen pgen = new();
+      chv_job job = new();
+      chv_code code;
+      chv_model straight;
+      chv_model restored;
+      chv_snapshot snap;
+      int prior[];
+      bit e[];
+      bit s[];
+      byte fault;
+      int row;
+      int index;
+      int at;
+      int ahead;
+
+      void'(gen.randomize());
+      void'(pgen.randomize());
+      void'(job.randomize());
+      code = gen.build();
+      code.check_pass(fault, row, index);
+      if (fault != ERR_NONE) continue;
+      code.prepare();
+      pgen.build(code.n, prior);
+      make_syndrome(code, 15, chv_code_gen::pick(0, 1), e, s);
+      straight = new(code);
+      restored = new(code);
+      straight.start_job(job, prior, s);
+      restored.start_job(job, prior, s);
+      at = chv_code_gen::pick(1, 4);
+      ahead = chv_code_gen::pick(1, 4);
+      for (int k = 1; k <= at; k++) begin
+        straight.sweep(k == 1, job.norm, job.window, 1);
+        restored.sweep(k == 1, job.norm, job.window, 1);
+      end
+      snap = restored.save(restored.sweep_u);
+      for (int k = 0; k < ahead; k++) restored.sweep(0, job.norm, job.window, 1);
+      restored.restore(snap);
+
+      for (int t = 0; t < 3; t++) begin
+        straight.sweep(0, job.norm, job.window, 1);
+        restored.sweep(0, job.norm, job.window, 1);
+        compared++;
+        if (restored.post != straight.post || restored.min1n != straight.min1n ||
+            restored.min2n != straight.min2n || restored.pos != straight.pos || restored.sign != straight.sign)
+          chv_log::error($sformatf("restore: state differs %0d sweeps after the snapshot of sweep %0d", t + 1, at));
+        if (restored.sweep_fast != straight.sweep_fast || restored.sweep_late != straight.sweep_late ||
+            restored.hard != straight.hard)
+          chv_log::error($sformatf("restore: U or hard decision differs %0d sweeps after sweep %0d", t + 1, at));
+        // the first sweep after a restore sees the hard decision of the sweep before it, not of the snapshot
+        if (t > 0 && restored.sweep_x != straight.sweep_x)
+          chv_log::error($sformatf("restore: X differs %0d sweeps after sweep %0d", t + 1, at));
+      end
+    end
+    chv_log::info($sformatf("restore self-test: %0d sweeps compared", compared));
+    if (compared == 0) chv_log::error("restore self-test compared nothing");
+  endfunction
+
   static function void run(int count);
     check_pass_cases();
     norm_cases();
     lfsr_cases();
     check_update_cases(count * 20);
     decode_cases(count);
+    restore_cases(count);
   endfunction
 endclass
 

@@ -71,5 +71,8 @@ package chv_tb_pkg;
   `include "chv_drivers.svh"
   `include "chv_env.svh"
   `include "chv_tests.svh"
+  `include "chv_directed_search.svh"
+  `include "chv_directed_ports.svh"
+  `include "chv_tests_search.svh"
 
 endpackage

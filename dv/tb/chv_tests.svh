@@ -747,6 +747,9 @@ class chv_tests;
     if (sweeps_after != env.model_sweeps)
       chv_log::error($sformatf("%s %s: PERF_SWEEPS %0d, the jobs' sweeps add up to %0d", case_name, label,
                                sweeps_after, env.model_sweeps));
+    if (longint'(slots_after) != longint'(sweeps_after) * env.code.edges)
+      chv_log::error($sformatf("%s %s: PERF_SLOTS %0d, PERF_SWEEPS %0d times %0d edges", case_name, label,
+                               slots_after, sweeps_after, env.code.edges));
     if (slots_after != env.model_slots)
       chv_log::error($sformatf("%s %s: PERF_SLOTS %0d, sweeps times edges give %0d", case_name, label,
                                slots_after, env.model_slots));

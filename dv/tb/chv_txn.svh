@@ -69,6 +69,11 @@ class chv_result;
   int parity_pass;
   int late_last;
   int deepest;
+  int first_cands[$];
+  int first_sweep;
+  int first_late[$];
+  int first_fast;
+  bit first_satisfied;
 
   function void set_corr(bit e[], int n);
     corr = new[(n + 63) / 64];

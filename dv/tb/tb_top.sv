@@ -88,7 +88,7 @@ module tb_top;
   end
 
   chv_env env;
-  chv_tests tests;
+  chv_directed_ports tests;
 
   task automatic apply_reset(int cycles);
     @(posedge clk);
@@ -129,8 +129,28 @@ module tb_top;
       "abort_decoding": tests.abort_decoding();
       "search_random": tests.search_random();
       "cases_plain": tests.cases_plain(case_name, labels, max_jobs);
+      "cases_search": chv_tests_search::run(env, case_name, labels, max_jobs);
       "reset_traffic": tests.reset_traffic(request_reset);
       "errors_basic": tests.errors_basic();
+      "search_oscillator": tests.search_oscillator();
+      "search_out_of_image": tests.search_out_of_image();
+      "search_r2": tests.search_r2();
+      "search_r3": tests.search_r3();
+      "search_reset_restore": tests.search_reset_restore();
+      "abort_waiting": tests.abort_waiting();
+      "abort_race": tests.abort_race();
+      "abort_running": tests.abort_running();
+      "synd_missing": tests.synd_missing();
+      "synd_timeout": tests.synd_timeout();
+      "synd_bitcount": tests.synd_bitcount();
+      "packet_early": tests.packet_early();
+      "commit_rules": tests.commit_rules();
+      "axi_bursts": tests.axi_bursts();
+      "queue_full": tests.queue_full();
+      "settings_errors": tests.settings_errors();
+      "worst_packing": tests.worst_packing();
+      "reset_ports": tests.reset_ports();
+      "register_map": tests.register_map();
       default: chv_log::error($sformatf("unknown test %s", name));
     endcase
   endtask

@@ -1,0 +1,1070 @@
+class chv_directed_ports extends chv_directed_search;
+  function new(chv_env env);
+    super.new(env);
+  endfunction
+
+  task automatic plain_setup(int n = 0, int m = 0);
+    chv_code_gen gen = small_gen();
+    chv_prior_gen pgen = new();
+    int prior[];
+    if (n > 0) begin
+      gen.n = n;
+      gen.m = m;
+    end
+    new_code(gen);
+    if (!pgen.randomize()) chv_log::error("prior randomize failed");
+    pgen.build(env.code.n, prior);
+    env.load_priors(0, prior);
+    pgen.build(env.code.n, prior);
+    env.load_priors(1, prior);
+  endtask
+
+  task automatic plain_submit(bit [7:0] tag, output chv_expect exp, output bit s[], input int buffer = -1);
+    chv_job job = plain_job(tag);
+    bit e[];
+    if (buffer >= 0) job.prior_buffer = buffer;
+    if (env.code != null) make_syndrome(env.code, 5, 0, e, s);
+    env.submit(job, exp);
+  endtask
+
+  task automatic plain_run(bit [7:0] tag, output chv_expect exp, input int buffer = -1);
+    bit s[];
+    plain_submit(tag, exp, s, buffer);
+    if (exp.fixed == null) env.send_syndrome(exp, s);
+  endtask
+
+  // a commit whose pass was started by hand
+  task automatic accept_commit(chv_code code);
+    bit [31:0] status;
+    int polls = 0;
+    do begin
+      env.reg_read(`CHV_REG_CODE_STATUS, status);
+      polls++;
+    end while (status[1:0] == 2'd1 && polls < 2000);
+    if (status[1:0] != 2'd2) chv_log::error($sformatf("commit: CODE_STATUS %08h", status));
+    code.prepare();
+    env.code = code;
+    env.model = new(code);
+    env.commit_error = ERR_NONE;
+  endtask
+
+  task automatic uncommitted();
+    env.code = null;
+    env.model = null;
+    env.commit_error = ERR_NOT_COMMITTED;
+  endtask
+
+  task automatic mem_write(bit [19:0] addr, bit [63:0] data[$], bit [1:0] want, string what,
+                           input bit [1:0] burst = 2'b01, input bit [2:0] size = 3'd3);
+    bit [7:0] strb[$];
+    bit [1:0] resp;
+    foreach (data[i]) strb.push_back(8'hff);
+    env.axi.write(addr, data, strb, resp, burst, size);
+    if (resp != want) chv_log::error($sformatf("%s: response %0d, expected %0d", what, resp, want));
+  endtask
+
+  // one syndrome beat driven by hand while the source is idle
+  task automatic synd_beat(bit [7:0] tag, bit [63:0] data, bit [15:0] count, bit last, output int unsigned taken);
+    virtual chv_synd_if vif = env.source.vif;
+    vif.tdata <= data;
+    vif.tuser <= {count, tag};
+    vif.tlast <= last;
+    vif.tvalid <= 1;
+    do @(posedge vif.clk); while (!vif.tready);
+    taken = env.ctl.cycle;
+    vif.tvalid <= 0;
+    vif.tlast <= 0;
+  endtask
+
+  task automatic expect_code_state(bit [1:0] state, bit [7:0] err, string what);
+    env.expect_reg(`CHV_REG_CODE_STATUS, 32'h00ff0003, {8'd0, err, 14'd0, state}, what);
+  endtask
+
+  task automatic wait_result_start(bit [7:0] tag, int done_before);
+    do @(posedge env.ctl.clk);
+    while (!(env.rvif.tvalid && env.rvif.tready && env.rvif.tuser == tag) && env.results <= done_before);
+  endtask
+
+  // aborts before decoding
+  task automatic abort_waiting();
+    chv_expect exp;
+    chv_expect next;
+    bit e[];
+    bit s[];
+    int unsigned taken;
+    plain_setup(N_MAX, 150);
+    env.knobs.quiet();
+
+    // waiting for its syndrome
+    plain_submit(8'h10, exp, s);
+    env.reg_write(`CHV_REG_ABORT, 32'h10);
+    exp.fixed = chv_model::aborted_early(8'h10);
+    exp.check_bound = 0;
+    env.send_syndrome(exp, s);
+    plain_run(8'h11, next);
+    env.drain();
+
+    // half of its packet sent
+    begin
+      chv_job job = plain_job(8'h12);
+      chv_packet packet;
+      make_syndrome(env.code, 5, 0, e, s);
+      env.submit(job, exp);
+      packet = new(8'h12, s, env.code.m);
+      synd_beat(8'h12, packet.words[0], 0, 0, taken);
+      repeat (chv_code_gen::pick(0, 20)) @(posedge env.ctl.clk);
+      env.reg_write(`CHV_REG_ABORT, 32'h12);
+      exp.fixed = chv_model::aborted_early(8'h12);
+      exp.check_bound = 0;
+      for (int b = 1; b < packet.words.size(); b++)
+        synd_beat(8'h12, packet.words[b], packet.bitcount, b == packet.words.size() - 1, taken);
+      plain_run(8'h13, next);
+      env.drain();
+    end
+
+    // initializing, with no job ahead
+    begin
+      chv_job job = plain_job(8'h14);
+      chv_packet packet;
+      int unsigned performed;
+      bit [1:0] resp;
+      make_syndrome(env.code, 5, 0, e, s);
+      env.submit(job, exp);
+      packet = new(8'h14, s, env.code.m);
+      for (int b = 0; b < packet.words.size() - 1; b++) synd_beat(8'h14, packet.words[b], 0, 0, taken);
+      fork
+        synd_beat(8'h14, packet.words[packet.words.size() - 1], packet.bitcount, 1, taken);
+        begin
+          repeat (chv_code_gen::pick(1, 6)) @(posedge env.ctl.clk);
+          env.axil.write(`CHV_REG_ABORT, 32'h14, resp, performed);
+        end
+      join
+      chv_log::info($sformatf("abort performed %0d cycles after the last syndrome beat", int'(performed - taken)));
+      exp.fixed = chv_model::aborted_early(8'h14);
+      exp.check_bound = 0;
+      plain_run(8'h15, next);
+      env.drain();
+    end
+  endtask
+
+  // an abort naming a job that has just finished
+  task automatic abort_race();
+    plain_setup();
+    for (int i = 0; i < scale(8); i++) begin
+      chv_expect first;
+      chv_expect next;
+      chv_job job;
+      bit e[];
+      bit s[];
+      int unsigned performed;
+      bit [1:0] resp;
+      int wait_beats = chv_code_gen::pick(0, 3);
+      bit same_tag = i % 2;
+      int done_before = env.results;
+      plain_run(8'h20 + 2 * i, first);
+      if (!same_tag) begin
+        job = plain_job(8'h21 + 2 * i);
+        env.submit(job, next);
+      end
+      wait_result_start(first.job.tag, done_before);
+      repeat (wait_beats) @(posedge env.ctl.clk);
+      env.axil.write(`CHV_REG_ABORT, {24'd0, first.job.tag}, resp, performed);
+      if (same_tag) begin
+        job = plain_job(first.job.tag);
+        env.submit(job, next);
+      end
+      repeat (chv_code_gen::pick(0, 200)) @(posedge env.ctl.clk);
+      make_syndrome(env.code, 5, 0, e, s);
+      env.send_syndrome(next, s);
+      env.drain();
+    end
+  endtask
+
+  // aborts while decoding, in plain BP and in trials
+  task automatic abort_running();
+    chv_prior_gen pgen = new();
+    plain_setup();
+    clear_counters();
+    for (int i = 0; i < scale(16); i++) begin
+      chv_job job = search_job(chv_code_gen::pick(1, SNAPSHOTS));
+      chv_expect exp;
+      int unsigned performed;
+      bit [1:0] resp;
+      job.tag = 8'h30 + i;
+      job.max_iter = chv_code_gen::pick(4, 40);
+      job.trial_iter = chv_code_gen::pick(2, 10);
+      if (!pgen.randomize()) chv_log::error("prior randomize failed");
+      run_job(job, pgen, 30, 1, exp);
+      exp.abort_after = -1;
+      wait (exp.packet.finished);
+      repeat (chv_code_gen::pick(0, (job.max_iter + job.budget * job.trial_iter / 2) * env.code.ic()))
+        @(posedge env.ctl.clk);
+      env.axil.write(`CHV_REG_ABORT, {24'd0, job.tag}, resp, performed);
+      exp.abort_cycle = performed;
+      env.drain();
+    end
+    check_perf("abort_running");
+  endtask
+
+  task automatic synd_missing();
+    chv_expect jobs[3];
+    chv_packet packets[3];
+    bit e[];
+    bit s[3][];
+    plain_setup(100, 70);
+    env.knobs.quiet();
+
+    // packet 1 lost
+    for (int i = 0; i < 3; i++) begin
+      chv_job job = plain_job(8'h41 + i);
+      make_syndrome(env.code, 5, 0, e, s[i]);
+      env.submit(job, jobs[i]);
+    end
+    jobs[0].fixed = chv_model::rejected(8'h41, ERR_SYND_MISSING);
+    jobs[0].check_bound = 0;
+    env.send_syndrome(jobs[1], s[1]);
+    env.send_syndrome(jobs[2], s[2]);
+    env.drain();
+
+    // TLAST of packet 1 lost
+    for (int i = 0; i < 3; i++) begin
+      chv_job job = plain_job(8'h51 + i);
+      make_syndrome(env.code, 5, 0, e, s[i]);
+      env.submit(job, jobs[i]);
+      packets[i] = new(8'h51 + i, s[i], env.code.m);
+    end
+    foreach (packets[1].words[b]) packets[0].words.push_back(packets[1].words[b]);
+    packets[0].last_beat = packets[0].words.size() - 1;
+    jobs[0].fixed = chv_model::rejected(8'h51, ERR_SYND_LENGTH);
+    jobs[0].check_bound = 0;
+    jobs[1].fixed = chv_model::rejected(8'h52, ERR_SYND_MISSING);
+    jobs[1].check_bound = 0;
+    env.attach_syndrome(jobs[0], s[0], packets[0]);
+    env.attach_syndrome(jobs[2], s[2], packets[2]);
+    env.drain();
+  endtask
+
+  task automatic synd_timeout();
+    plain_setup();
+    env.knobs.quiet();
+    for (int value = 1; value <= 3; value++) begin
+      chv_expect first;
+      chv_expect second;
+      chv_expect kept;
+      int unsigned first_header;
+      int unsigned second_header;
+      int done_before;
+      bit s[];
+      env.reg_write(`CHV_REG_SYND_TIMEOUT, value);
+      done_before = env.results;
+      plain_submit(8'h60, first, s);
+      plain_submit(8'h61, second, s);
+      first.fixed = chv_model::rejected(8'h60, ERR_SYND_TIMEOUT);
+      second.fixed = chv_model::rejected(8'h61, ERR_SYND_TIMEOUT);
+      first.check_bound = 0;
+      second.check_bound = 0;
+      wait_result_start(8'h60, done_before);
+      first_header = env.ctl.cycle;
+      wait_result_start(8'h61, done_before + 1);
+      second_header = env.ctl.cycle;
+      env.drain();
+      if (first_header - first.submit_cycle < 256 * value || first_header - first.submit_cycle > 256 * value + 64)
+        chv_log::error($sformatf("SYND_TIMEOUT %0d: first rejection header %0d cycles after its submit", value,
+                                 first_header - first.submit_cycle));
+      if (second_header - first_header < 256 * value - 8 || second_header - first_header > 256 * value + 64)
+        chv_log::error($sformatf("SYND_TIMEOUT %0d: second rejection header %0d cycles after the first", value,
+                                 second_header - first_header));
+
+      // a packet that starts in time is taken
+      plain_run(8'h62, kept);
+      env.drain();
+
+      // a disabled timeout rejects nothing
+      env.reg_write(`CHV_REG_SYND_TIMEOUT, 0);
+      done_before = env.results;
+      plain_submit(8'h63, kept, s);
+      repeat (256 * value + 300) @(posedge env.ctl.clk);
+      if (env.results != done_before) chv_log::error("a job was rejected with the timeout disabled");
+      env.send_syndrome(kept, s);
+      env.drain();
+    end
+  endtask
+
+  task automatic synd_bitcount();
+    int counts[$];
+    plain_setup(100, 70);
+    counts = '{0, 69, 71, 64, 128, 134, 65535, 70 + 65536 / 2};
+    foreach (counts[i]) begin
+      chv_expect exp;
+      chv_expect next;
+      chv_job job = plain_job(8'h70 + i);
+      chv_packet packet;
+      bit e[];
+      bit s[];
+      make_syndrome(env.code, 5, 0, e, s);
+      env.submit(job, exp);
+      packet = new(job.tag, s, env.code.m);
+      packet.bitcount = counts[i] & 16'hffff;
+      exp.fixed = chv_model::rejected(job.tag, ERR_SYND_LENGTH);
+      env.attach_syndrome(exp, s, packet);
+      env.cov.packet(3, packet.words.size());
+      plain_run(8'h80 + i, next);
+      env.drain();
+    end
+  endtask
+
+  task automatic packet_early();
+    plain_setup();
+    for (int i = 0; i < scale(6); i++) begin
+      chv_expect exp;
+      chv_job job = plain_job(8'h90 + i);
+      chv_packet packet;
+      bit e[];
+      bit s[];
+      int unsigned performed;
+      bit [1:0] resp;
+      make_syndrome(env.code, 5, 0, e, s);
+      packet = new(job.tag, s, env.code.m);
+      env.source.queue.push_back(packet);
+      repeat (chv_code_gen::pick(10, 300)) @(posedge env.ctl.clk);
+      if (packet.started) chv_log::error($sformatf("packet of tag %0d taken before its job was submitted", job.tag));
+      env.submit(job, exp);
+      exp.synd = s;
+      exp.packet = packet;
+      wait (packet.finished);
+      if (packet.first_cycle < exp.submit_cycle)
+        chv_log::error($sformatf("early packet taken in cycle %0d, submit performed in cycle %0d", packet.first_cycle,
+                                 exp.submit_cycle));
+      env.drain();
+    end
+  endtask
+
+  task automatic commit_rules();
+    chv_code_gen gen = small_gen();
+    chv_prior_gen pgen = new();
+    chv_code good;
+    chv_code padded;
+    chv_expect exp;
+    bit [31:0] refused;
+    bit [63:0] junk[$];
+    int prior[];
+    void'(pgen.randomize());
+    good = gen.build();
+    junk.push_back(64'h0123_4567_89ab_cdef);
+
+    // a table write after the commit undoes it
+    env.load_table(good);
+    env.commit(good);
+    pgen.build(good.n, prior);
+    env.load_priors(0, prior);
+    env.load_priors(1, prior);
+    expect_code_state(2'd2, 0, "prior writes leave the code committed");
+    mem_write(chv_code::row_addr(0), junk, 2'b00, "table write after the commit");
+    expect_code_state(2'd0, ERR_NOT_COMMITTED, "table write after the commit");
+    uncommitted();
+    plain_run(8'ha0, exp);
+    env.drain();
+
+    // a commit request while a job is queued is refused
+    env.load_table(good);
+    env.commit(good);
+    env.reg_write(`CHV_REG_IRQ_STATUS, 32'h1f);
+    env.reg_read(`CHV_REG_CNT_REFUSED, refused);
+    begin
+      bit s[];
+      plain_submit(8'ha1, exp, s);
+      exp.synd = s;
+    end
+    env.reg_write(`CHV_REG_CODE_COMMIT, good.w);
+    env.expect_reg(`CHV_REG_CODE_STATUS, 32'h00ff0103, 32'h00000102, "commit request while a job is queued");
+    env.expect_reg(`CHV_REG_CNT_REFUSED, 32'hffffffff, refused + 1, "refused commit count");
+    env.expect_reg(`CHV_REG_IRQ_STATUS, 32'h8, 32'h8, "refused interrupt bit");
+    env.send_syndrome(exp, exp.synd);
+    env.drain();
+    env.commit(good);
+    expect_code_state(2'd2, 0, "accepted commit after a refused one");
+    env.expect_reg(`CHV_REG_CODE_STATUS, 32'h100, 32'h0, "refused bit after an accepted commit");
+
+    // a table write during the check pass
+    padded = new(good.n, good.m, good.w + 200 <= W_MAX ? good.w + 200 : W_MAX);
+    for (int r = 0; r < good.w; r++) begin
+      padded.layer_end[r] = good.layer_end[r];
+      for (int d = 0; d < CPW; d++) padded.desc[r * CPW + d] = good.desc[r * CPW + d];
+      for (int j = 0; j < LANES; j++) padded.slot[r * LANES + j] = good.slot[r * LANES + j];
+    end
+    env.load_table(padded);
+    env.reg_write(`CHV_REG_CODE_N, padded.n);
+    env.reg_write(`CHV_REG_CODE_M, padded.m);
+    env.reg_write(`CHV_REG_CODE_COMMIT, padded.w);
+    mem_write(chv_code::row_addr(0), junk, 2'b10, "table write during the check pass");
+    accept_commit(padded);
+    for (int i = 0; i < 3; i++) begin
+      plain_run(8'ha2 + i, exp);
+      env.drain();
+    end
+
+    // a prior write into the buffer of a queued job
+    begin
+      chv_job job = plain_job(8'ha8);
+      bit [63:0] words[$];
+      int other[];
+      bit e[];
+      bit s[];
+      job.prior_buffer = chv_code_gen::pick(0, 1);
+      make_syndrome(env.code, 5, 0, e, s);
+      env.submit(job, exp);
+      for (int b = 0; b < 4; b++) words.push_back({$urandom, $urandom});
+      mem_write(`CHV_AXI_PRIOR0_BASE + job.prior_buffer * 20'h10000, words, 2'b10, "prior write to a used buffer");
+      pgen.build(env.code.n, other);
+      env.load_priors(!job.prior_buffer, other);
+      env.send_syndrome(exp, s);
+      env.drain();
+      job = plain_job(8'ha9);
+      job.prior_buffer = !exp.job.prior_buffer;
+      make_syndrome(env.code, 5, 0, e, s);
+      env.submit(job, exp);
+      env.send_syndrome(exp, s);
+      job = plain_job(8'haa);
+      job.prior_buffer = !exp.job.prior_buffer;
+      env.submit(job, exp);
+      env.send_syndrome(exp, s);
+      env.drain();
+    end
+  endtask
+
+  task automatic axi_bursts();
+    chv_code_gen gen = small_gen();
+    chv_prior_gen pgen = new();
+    chv_code first;
+    chv_code second;
+    chv_expect exp;
+    bit [63:0] words[$];
+    int prior[];
+    int bad;
+    int row_bytes = 4 * LANES;
+    void'(pgen.randomize());
+    first = gen.build();
+    env.load_table(first);
+    env.commit(first);
+    pgen.build(first.n, prior);
+    env.load_priors(0, prior);
+    env.load_priors(1, prior);
+
+    // unsupported bursts write nothing
+    for (int b = 0; b < 3; b++) words.push_back({$urandom, $urandom});
+    mem_write(chv_code::row_addr(0), words, 2'b10, "FIXED burst", 2'b00);
+    mem_write(chv_code::row_addr(0), words, 2'b10, "WRAP burst", 2'b10);
+    mem_write(chv_code::row_addr(0), words, 2'b10, "reserved burst type", 2'b11);
+    for (int size = 0; size < 8; size++)
+      if (size != 3) mem_write(chv_code::row_addr(0), words, 2'b10, $sformatf("burst of size %0d", size), 2'b01, size);
+    mem_write(`CHV_AXI_PRIOR0_BASE, words, 2'b10, "FIXED burst to the priors", 2'b00);
+    mem_write(`CHV_AXI_PRIOR1_BASE, words, 2'b10, "4-byte burst to the priors", 2'b01, 3'd2);
+    expect_code_state(2'd2, 0, "unsupported bursts leave the table alone");
+    for (int i = 0; i < 2; i++) begin
+      plain_run(8'hb0 + i, exp, i);
+      env.drain();
+    end
+
+    // a burst over the reserved bytes of row 0 into row 1
+    second = gen.build();
+    words.delete();
+    for (int beat = 0; beat < 2 * row_bytes / 8; beat++)
+      words.push_back(beat < row_bytes / 8 ? second.row_beat(0, beat) : second.row_beat(1, beat - row_bytes / 8));
+    if (second.w >= 2) begin
+      mem_write(chv_code::row_addr(0), words, LANES > 8 ? 2'b10 : 2'b00, "burst over reserved bytes");
+      for (int r = 2; r < second.w; r++) begin
+        bit [63:0] row[$];
+        for (int beat = 0; beat < chv_code::row_beats(); beat++) row.push_back(second.row_beat(r, beat));
+        mem_write(chv_code::row_addr(r), row, 2'b00, "row write");
+      end
+      env.commit(second);
+      pgen.build(second.n, prior);
+      env.load_priors(0, prior);
+      env.load_priors(1, prior);
+      for (int i = 0; i < 3; i++) begin
+        plain_run(8'hb4 + i, exp);
+        env.drain();
+      end
+    end
+
+    // past the end of a prior buffer
+    gen.n = N_MAX;
+    first = gen.build();
+    env.load_table(first);
+    env.commit(first);
+    pgen.build(N_MAX, prior);
+    env.load_priors(0, prior);
+    begin
+      bit [63:0] tail[$];
+      bit [63:0] word = 0;
+      for (int i = 0; i < 8; i++) begin
+        byte unsigned raw = chv_code_gen::pick(0, 255);
+        env.shadow[0][N_MAX - 8 + i] = raw;
+        word[8*i+:8] = raw;
+      end
+      tail.push_back(word);
+      tail.push_back({$urandom, $urandom});
+      mem_write(`CHV_AXI_PRIOR0_BASE + N_MAX - 8, tail, 2'b10, "burst past the end of prior buffer 0");
+      mem_write(20'h40000, tail, 2'b10, "burst into the gap after the table");
+      mem_write(20'ha0000, tail, 2'b10, "burst above the prior buffers");
+    end
+    for (int i = 0; i < 2; i++) begin
+      chv_job job = plain_job(8'hb8 + i);
+      bit e[];
+      bit s[];
+      job.prior_buffer = 0;
+      make_syndrome(env.code, 1, 0, e, s);
+      env.submit(job, exp);
+      env.send_syndrome(exp, s);
+      env.drain();
+    end
+
+    // reads
+    begin
+      int lengths[4] = '{1, 2, 16, 256};
+      foreach (lengths[i]) begin
+        env.axi.read(20'h00000 + 8 * i, lengths[i], bad);
+        if (bad != 0) chv_log::error($sformatf("read burst of %0d beats: %0d bad beats", lengths[i], bad));
+      end
+    end
+  endtask
+
+  task automatic queue_full();
+    chv_expect waiting[$];
+    chv_expect exp;
+    bit [31:0] refused;
+    plain_setup();
+    env.knobs.quiet();
+    env.reg_write(`CHV_REG_IRQ_STATUS, 32'h1f);
+    env.reg_write(`CHV_REG_IRQ_ENABLE, 32'h8);
+    env.reg_read(`CHV_REG_CNT_REFUSED, refused);
+    for (int i = 0; i < JOBQ_DEPTH; i++) begin
+      bit s[];
+      plain_submit(8'hc0 + i, exp, s);
+      exp.synd = s;
+      waiting.push_back(exp);
+    end
+    env.expect_reg(`CHV_REG_STATUS, 32'h97, {24'd0, 1'b1, 2'd0, 1'b1, 1'b0, 3'(JOBQ_DEPTH)}, "four jobs waiting");
+    if (env.ctl.irq) chv_log::error("irq high before the refused submit");
+    begin
+      chv_job job = plain_job(8'hcf);
+      env.submit(job, exp, 1);
+    end
+    env.expect_reg(`CHV_REG_CNT_REFUSED, 32'hffffffff, refused + 1, "refused submit count");
+    env.expect_reg(`CHV_REG_IRQ_STATUS, 32'h1f, 32'h8, "refused interrupt bit alone");
+    if (!env.ctl.irq) chv_log::error("irq low with the refused bit set and enabled");
+    foreach (waiting[i]) env.send_syndrome(waiting[i], waiting[i].synd);
+    env.drain();
+    env.reg_write(`CHV_REG_IRQ_ENABLE, 32'h0);
+    plain_run(8'hcf, exp);
+    env.drain();
+  endtask
+
+  task automatic settings_errors();
+    chv_expect exp;
+    chv_job cases[$];
+    int large_k[3] = '{K_MAX + 1, 20, 31};
+    plain_setup();
+
+    // out of range, then the legal limits
+    begin
+      chv_job job = plain_job(0);
+      job.max_iter = 0;
+      cases.push_back(job);
+      job = plain_job(0);
+      job.depth = 1;
+      job.k = 1;
+      job.budget = 1;
+      job.trial_iter = 0;
+      cases.push_back(job);
+      for (int depth = SNAPSHOTS + 1; depth < 8; depth++) begin
+        job = plain_job(0);
+        job.depth = depth;
+        cases.push_back(job);
+      end
+      foreach (large_k[i]) begin
+        job = plain_job(0);
+        job.k = large_k[i];
+        cases.push_back(job);
+      end
+      for (int window = 0; window < 16; window++) begin
+        if (window >= 1 && window <= HIST) continue;
+        job = plain_job(0);
+        job.window = window;
+        cases.push_back(job);
+      end
+      job = plain_job(0);
+      job.depth = 0;
+      job.trial_iter = 0;
+      cases.push_back(job);
+      job = plain_job(0);
+      job.depth = SNAPSHOTS;
+      job.k = K_MAX;
+      job.window = HIST;
+      job.max_iter = 255;
+      job.budget = 1;
+      job.trial_iter = 1;
+      cases.push_back(job);
+      job = plain_job(0);
+      job.window = 1;
+      job.k = 0;
+      job.depth = 7;
+      cases.push_back(job);
+    end
+    foreach (cases[i]) begin
+      cases[i].tag = 8'hd0 + i;
+      env.submit(cases[i], exp);
+      if (exp.fixed == null) begin
+        bit e[];
+        bit s[];
+        make_syndrome(env.code, 5, 0, e, s);
+        env.send_syndrome(exp, s);
+      end
+      env.drain();
+    end
+
+    // not committed comes before settings
+    begin
+      bit [63:0] junk[$];
+      chv_job job = plain_job(8'hef);
+      junk.push_back(0);
+      mem_write(chv_code::row_addr(0), junk, 2'b00, "table write");
+      uncommitted();
+      job.window = 0;
+      env.submit(job, exp);
+      env.drain();
+    end
+  endtask
+
+  // widest rows at each build's limits
+  function chv_code packed_table(bit over);
+    chv_code code;
+    if (large_build()) begin
+      int rows = over ? 316 : 315;
+      code = new(N_MAX, 4 * rows + (over ? 0 : 1), rows + (over ? 0 : 1));
+      for (int r = 0; r < rows; r++) begin
+        for (int d = 0; d < 4; d++) code.set_desc(r, d, 4 * r + d, 13);
+        for (int j = 0; j < 52; j++) code.set_slot(r, j, j + LANES * ((r + 5 * j) % (N_MAX / LANES)));
+        code.layer_end[r] = 1;
+      end
+      if (!over) begin
+        code.set_desc(rows, 0, 4 * rows, 4);
+        for (int j = 0; j < 4; j++) code.set_slot(rows, j, j + LANES * ((3 * rows + j) % (N_MAX / LANES)));
+        code.layer_end[rows] = 1;
+      end
+    end else begin
+      code = new(N_MAX, 456, W_MAX);
+      for (int r = 0; r < 456; r++) begin
+        int weight = over || r < 455 ? 9 : 1;
+        code.set_desc(r, 0, r, weight);
+        for (int j = 0; j < weight; j++) code.set_slot(r, j, j + LANES * ((3 * r + 7 * j) % (N_MAX / LANES)));
+        code.layer_end[r] = 1;
+      end
+    end
+    return code;
+  endfunction
+
+  task automatic worst_packing();
+    chv_code code;
+    chv_prior_gen pgen = new();
+    int prior[];
+    code = packed_table(1);
+    env.load_table(code);
+    env.commit(code);
+    code = packed_table(0);
+    chv_log::info($sformatf("packed table: N %0d M %0d W %0d", code.n, code.m, code.w));
+    env.load_table(code);
+    env.commit(code);
+    if (env.code == null) return;
+    if (env.code.edges != E_MAX) chv_log::error($sformatf("packed table has %0d edges", env.code.edges));
+    if (!pgen.randomize() with { strength inside {[10:31]}; flip_pct <= 5; }) chv_log::error("prior randomize failed");
+    pgen.build(code.n, prior);
+    env.load_priors(0, prior);
+    env.load_priors(1, prior);
+    clear_counters();
+    for (int i = 0; i < 3; i++) begin
+      chv_job job = plain_job(8'he0 + i);
+      chv_expect exp;
+      bit e[];
+      bit s[];
+      job.max_iter = chv_code_gen::pick(2, 6);
+      make_syndrome(env.code, 1, i == 2, e, s);
+      env.submit(job, exp);
+      env.send_syndrome(exp, s);
+    end
+    env.drain();
+    check_perf("worst_packing");
+  endtask
+  // reset in the middle of traffic on each port in turn
+  task automatic reset_ports();
+    virtual chv_axil_if lvif = env.axil.vif;
+    virtual chv_axi_if avif = env.axi.vif;
+    virtual chv_synd_if svif = env.source.vif;
+    chv_code code;
+    int prior[];
+    chv_prior_gen pgen = new();
+    plain_setup(200, 150);
+    code = env.code;
+    void'(pgen.randomize());
+    pgen.build(code.n, prior);
+    env.knobs.quiet();
+
+    for (int where = 0; where < 4; where++) begin
+      chv_expect exp;
+      bit [63:0] tail[$];
+      bit [7:0] tail_tag = 8'hee;
+      bit [15:0] tail_count = 0;
+      bit tail_done;
+      bit [31:0] data;
+      int unsigned taken;
+
+      case (where)
+        0: begin
+          lvif.awaddr <= `CHV_REG_JOB_SEED;
+          lvif.awvalid <= 1;
+          do @(posedge lvif.clk); while (!lvif.awready);
+          lvif.awvalid <= 0;
+        end
+        1: begin
+          avif.awaddr <= chv_code::row_addr(1);
+          avif.awlen <= 7;
+          avif.awsize <= 3;
+          avif.awburst <= 2'b01;
+          avif.awvalid <= 1;
+          do @(posedge avif.clk); while (!avif.awready);
+          avif.awvalid <= 0;
+          for (int b = 0; b < 3; b++) begin
+            avif.wdata <= {$urandom, $urandom};
+            avif.wstrb <= 8'hff;
+            avif.wlast <= 0;
+            avif.wvalid <= 1;
+            do @(posedge avif.clk); while (!avif.wready);
+            avif.wvalid <= 0;
+          end
+        end
+        2: begin
+          chv_packet packet;
+          bit s[];
+          plain_submit(8'h31, exp, s);
+          packet = new(8'h31, s, code.m);
+          synd_beat(8'h31, packet.words[0], 0, 0, taken);
+          for (int b = 1; b < packet.words.size(); b++) tail.push_back(packet.words[b]);
+          tail_tag = 8'h31;
+          tail_count = packet.bitcount;
+          svif.tdata <= tail[0];
+          svif.tuser <= {tail.size() == 1 ? tail_count : 16'd0, tail_tag};
+          svif.tlast <= tail.size() == 1;
+          svif.tvalid <= 1;
+        end
+        default: begin
+          plain_run(8'h32, exp);
+          env.knobs.sink_stall_pct = 0;
+          do @(posedge env.ctl.clk); while (!(env.rvif.tvalid && env.rvif.tready));
+          env.knobs.sink_stall_pct = 100;
+          repeat (2) @(posedge env.ctl.clk);
+        end
+      endcase
+
+      @(posedge env.ctl.clk);
+      env.ctl.rst_n <= 0;
+      env.axil.idle();
+      env.axi.idle();
+      env.forget();
+      env.source.flush = 0;
+      if (tail.size() == 0) env.source.idle();
+      repeat (chv_code_gen::pick(1, 5)) @(posedge env.ctl.clk);
+
+      // every port presents a transfer in the first cycle after reset
+      env.ctl.rst_n <= 1;
+      lvif.araddr <= `CHV_REG_ID;
+      lvif.arvalid <= 1;
+      lvif.rready <= 1;
+      lvif.awaddr <= `CHV_REG_JOB_SEED;
+      lvif.awvalid <= 1;
+      lvif.wdata <= where;
+      lvif.wstrb <= 4'hf;
+      lvif.wvalid <= 1;
+      lvif.bready <= 1;
+      avif.awid <= 4'h3;
+      avif.awaddr <= chv_code::row_addr(0);
+      avif.awlen <= 0;
+      avif.awsize <= 3;
+      avif.awburst <= 2'b01;
+      avif.awvalid <= 1;
+      avif.wdata <= code.row_beat(0, 0);
+      avif.wstrb <= 8'hff;
+      avif.wlast <= 1;
+      avif.wvalid <= 1;
+      avif.bready <= 1;
+      avif.arid <= 4'h5;
+      avif.araddr <= 0;
+      avif.arlen <= 1;
+      avif.arsize <= 3;
+      avif.arburst <= 2'b01;
+      avif.arvalid <= 1;
+      avif.rready <= 1;
+      if (tail.size() == 0) begin
+        tail.push_back({$urandom, $urandom});
+        svif.tdata <= tail[0];
+        svif.tuser <= {16'd64, tail_tag};
+        svif.tlast <= 1;
+        svif.tvalid <= 1;
+      end
+      env.knobs.sink_stall_pct = 0;
+      @(posedge env.ctl.clk);
+      if (lvif.awready || lvif.wready || lvif.arready || avif.awready || avif.wready || avif.arready || svif.tready)
+        chv_log::error($sformatf("reset %0d: a transfer was accepted in the first cycle after reset", where));
+
+      // the held syndrome beats wait for a job
+      tail_done = 0;
+      fork
+        begin
+          for (int b = 0; b < tail.size(); b++) begin
+            if (b > 0) begin
+              svif.tdata <= tail[b];
+              svif.tuser <= {b == tail.size() - 1 ? tail_count : 16'd0, tail_tag};
+              svif.tlast <= b == tail.size() - 1;
+              svif.tvalid <= 1;
+            end
+            do @(posedge svif.clk); while (!svif.tready);
+            svif.tvalid <= 0;
+            svif.tlast <= 0;
+          end
+          tail_done = 1;
+        end
+      join_none
+
+      // the accesses complete
+      fork
+        begin
+          while (!lvif.arready) @(posedge lvif.clk);
+          lvif.arvalid <= 0;
+          while (!lvif.rvalid) @(posedge lvif.clk);
+          if (lvif.rdata != `CHV_ID_VALUE || lvif.rresp != 0)
+            chv_log::error($sformatf("reset %0d: ID read after reset gave %08h", where, lvif.rdata));
+          lvif.rready <= 0;
+        end
+        begin
+          fork
+            begin
+              while (!lvif.awready) @(posedge lvif.clk);
+              lvif.awvalid <= 0;
+            end
+            begin
+              while (!lvif.wready) @(posedge lvif.clk);
+              lvif.wvalid <= 0;
+            end
+          join
+          do @(posedge lvif.clk); while (!lvif.bvalid);
+          if (lvif.bresp != 0) chv_log::error($sformatf("reset %0d: register write response %0d", where, lvif.bresp));
+          lvif.bready <= 0;
+        end
+        begin
+          fork
+            begin
+              while (!avif.awready) @(posedge avif.clk);
+              avif.awvalid <= 0;
+            end
+            begin
+              while (!avif.wready) @(posedge avif.clk);
+              avif.wvalid <= 0;
+              avif.wlast <= 0;
+            end
+          join
+          do @(posedge avif.clk); while (!avif.bvalid);
+          if (avif.bresp != 0 || avif.bid != 4'h3)
+            chv_log::error($sformatf("reset %0d: table write response %0d id %0d", where, avif.bresp, avif.bid));
+          avif.bready <= 0;
+        end
+        begin
+          int beats = 0;
+          while (!avif.arready) @(posedge avif.clk);
+          avif.arvalid <= 0;
+          while (beats < 2) begin
+            if (avif.rvalid) begin
+              beats++;
+              if (avif.rdata != 0 || avif.rresp != 2'b10 || avif.rid != 4'h5 || avif.rlast != (beats == 2))
+                chv_log::error($sformatf("reset %0d: read beat %0d after reset", where, beats));
+            end
+            if (beats < 2) @(posedge avif.clk);
+          end
+          avif.rready <= 0;
+        end
+      join
+      @(posedge env.ctl.clk);
+      env.expect_reg(`CHV_REG_JOB_SEED, 32'hffff, where, "JOB_SEED written in the first cycle after reset");
+      expect_code_state(2'd0, ERR_NOT_COMMITTED, "code state after reset");
+
+      // the held beats drain as one stray packet once a job waits
+      env.load_table(code);
+      env.commit(code);
+      env.load_priors(0, prior);
+      env.load_priors(1, prior);
+      if (tail_done) chv_log::error($sformatf("reset %0d: syndrome beats taken with no job waiting", where));
+      begin
+        bit s[];
+        plain_submit(8'h40 + where, exp, s);
+        wait (tail_done);
+        env.send_syndrome(exp, s);
+      end
+      env.drain();
+      env.expect_reg(`CHV_REG_CNT_STRAY, 32'hffffffff, 1, "held beats counted as one stray packet");
+      env.expect_reg(`CHV_REG_CNT_JOBS, 32'hffffffff, 1, "jobs after reset");
+    end
+    random_jobs(scale(4), 5, 1);
+  endtask
+
+  task automatic read_and_write(bit [11:0] raddr, bit [11:0] waddr, bit [31:0] wdata, output bit [31:0] rdata);
+    virtual chv_axil_if vif = env.axil.vif;
+    env.axil.lock.get();
+    @(posedge vif.clk);
+    vif.araddr <= raddr;
+    vif.arvalid <= 1;
+    vif.awaddr <= waddr;
+    vif.awvalid <= 1;
+    vif.wdata <= wdata;
+    vif.wstrb <= 4'hf;
+    vif.wvalid <= 1;
+    vif.bready <= 1;
+    vif.rready <= 1;
+    fork
+      begin
+        do @(posedge vif.clk); while (!vif.arready);
+        vif.arvalid <= 0;
+      end
+      begin
+        do @(posedge vif.clk); while (!vif.awready);
+        vif.awvalid <= 0;
+      end
+      begin
+        do @(posedge vif.clk); while (!vif.wready);
+        vif.wvalid <= 0;
+      end
+      begin
+        do @(posedge vif.clk); while (!vif.rvalid);
+        rdata = vif.rdata;
+        vif.rready <= 0;
+      end
+      begin
+        do @(posedge vif.clk); while (!vif.bvalid);
+        vif.bready <= 0;
+      end
+    join
+    env.axil.lock.put();
+  endtask
+
+  task automatic register_map();
+    bit [11:0] offsets[$];
+    bit [31:0] values[$];
+    bit [31:0] masks[$];
+    bit [31:0] data;
+    bit mapped[int];
+    chv_expect exp;
+
+    // reset values
+    offsets = '{`CHV_REG_ID, `CHV_REG_BUILD0, `CHV_REG_BUILD1, `CHV_REG_BUILD2, `CHV_REG_CODE_N, `CHV_REG_CODE_M,
+                `CHV_REG_CODE_COMMIT, `CHV_REG_CODE_STATUS, `CHV_REG_CODE_ERR_LOC, `CHV_REG_JOB_ITER,
+                `CHV_REG_JOB_SEARCH, `CHV_REG_JOB_BUDGET, `CHV_REG_JOB_MISC, `CHV_REG_JOB_SEED, `CHV_REG_JOB_SUBMIT,
+                `CHV_REG_ABORT, `CHV_REG_SYND_TIMEOUT, `CHV_REG_STATUS, `CHV_REG_IRQ_STATUS, `CHV_REG_IRQ_ENABLE,
+                `CHV_REG_COMPL, `CHV_REG_CNT_JOBS, `CHV_REG_CNT_FAILED, `CHV_REG_CNT_STRAY, `CHV_REG_CNT_REFUSED,
+                `CHV_REG_PERF_SWEEPS, `CHV_REG_PERF_CYCLES, `CHV_REG_PERF_SLOTS, `CHV_REG_CNT_CLEAR};
+    values = '{`CHV_ID_VALUE, {16'(M_MAX), 16'(N_MAX)}, {4'd0, 4'(SNAPSHOTS), 8'(LANES), 16'(E_MAX)},
+               {4'(JOBQ_DEPTH), 4'(HIST), 8'(K_MAX), 16'(W_MAX)}, 0, 0, 0, 32'h00010000, 0, 32'h14, 32'h00080000,
+               0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0};
+    foreach (offsets[i]) begin
+      bit [31:0] mask = offsets[i] == `CHV_REG_BUILD1 ? 32'h0fffffff :
+                        offsets[i] == `CHV_REG_COMPL ? 32'h80000000 : 32'hffffffff;
+      mapped[offsets[i]] = 1;
+      env.expect_reg(offsets[i], mask, values[i], "reset value");
+    end
+
+    // unmapped offsets and the ignored address bits
+    for (int offset = 0; offset < 4096; offset += 4) begin
+      if (mapped.exists(offset)) continue;
+      env.reg_read(offset, data, 2'b10);
+      if (data != 0) chv_log::error($sformatf("unmapped offset %03h reads %08h", offset, data));
+      env.reg_write(offset, 32'hffffffff, 2'b10);
+    end
+    env.expect_reg(12'h003, 32'hffffffff, `CHV_ID_VALUE, "ID read with address bits 1:0 set");
+    env.reg_write(`CHV_REG_JOB_SEED + 2, 32'h1234);
+    env.expect_reg(`CHV_REG_JOB_SEED, 32'hffff, 32'h1234, "JOB_SEED written with address bits 1:0 set");
+
+    // read-write fields
+    offsets = '{`CHV_REG_CODE_N, `CHV_REG_CODE_M, `CHV_REG_JOB_ITER, `CHV_REG_JOB_SEARCH, `CHV_REG_JOB_BUDGET,
+                `CHV_REG_JOB_MISC, `CHV_REG_JOB_SEED, `CHV_REG_SYND_TIMEOUT, `CHV_REG_IRQ_ENABLE};
+    masks = '{32'h1fff, 32'h0fff, 32'hffff, 32'h000f1f07, 32'hffff, 32'h0103, 32'hffff, 32'hffffff, 32'h1f};
+    for (int pattern = 0; pattern < 3; pattern++) begin
+      foreach (offsets[i]) begin
+        bit [31:0] written = pattern == 0 ? 32'hffffffff : pattern == 1 ? 32'h55555555 : $urandom;
+        env.reg_write(offsets[i], written);
+        env.expect_reg(offsets[i], masks[i], written & masks[i], $sformatf("read-write pattern %0d", pattern));
+      end
+    end
+    env.reg_write(`CHV_REG_IRQ_ENABLE, 0);
+    env.reg_write(`CHV_REG_SYND_TIMEOUT, 0);
+
+    // read-only registers ignore writes, write-only registers read zero
+    offsets = '{`CHV_REG_ID, `CHV_REG_BUILD0, `CHV_REG_BUILD2, `CHV_REG_CODE_STATUS, `CHV_REG_CODE_ERR_LOC,
+                `CHV_REG_STATUS, `CHV_REG_CNT_JOBS, `CHV_REG_PERF_SLOTS};
+    foreach (offsets[i]) begin
+      bit [31:0] previous;
+      env.reg_read(offsets[i], previous);
+      env.reg_write(offsets[i], ~previous);
+      env.expect_reg(offsets[i], 32'hffffffff, previous, "read-only register after a write");
+    end
+    env.reg_write(`CHV_REG_ABORT, 32'h77);
+    env.expect_reg(`CHV_REG_ABORT, 32'hffffffff, 0, "ABORT reads zero");
+    env.expect_reg(`CHV_REG_CNT_CLEAR, 32'hffffffff, 0, "CNT_CLEAR reads zero");
+
+    // interrupt bits and completion records
+    env.reg_write(`CHV_REG_CODE_N, 0);
+    env.reg_write(`CHV_REG_CODE_COMMIT, 1);
+    repeat (20) @(posedge env.ctl.clk);
+    expect_code_state(2'd3, ERR_DIMS, "commit with N zero");
+    env.expect_reg(`CHV_REG_CODE_COMMIT, 32'hffffffff, 0, "CODE_COMMIT reads zero");
+    env.expect_reg(`CHV_REG_IRQ_STATUS, 32'h1f, 32'h02, "commit interrupt bit");
+    env.reg_write(`CHV_REG_IRQ_STATUS, 32'h02);
+    env.commit_error = ERR_DIMS;
+    for (int i = 0; i < COMPLQ_DEPTH + 1; i++) begin
+      chv_job job = plain_job(8'h01 + i);
+      env.submit(job, exp);
+      env.drain();
+    end
+    env.expect_reg(`CHV_REG_JOB_SUBMIT, 32'hffffffff, 0, "JOB_SUBMIT reads zero");
+    env.expect_reg(`CHV_REG_IRQ_STATUS, 32'h1f, 32'h15, "done, error and overflow bits");
+    env.expect_reg(`CHV_REG_CNT_JOBS, 32'hffffffff, COMPLQ_DEPTH + 1, "CNT_JOBS");
+    env.expect_reg(`CHV_REG_CNT_FAILED, 32'hffffffff, COMPLQ_DEPTH + 1, "CNT_FAILED");
+    for (int i = 0; i < COMPLQ_DEPTH; i++)
+      env.expect_reg(`CHV_REG_COMPL, 32'hffffffff, {1'b1, 7'd0, ERR_DIMS, 4'd0, 4'(ST_REJECTED), 8'(1 + i)},
+                     $sformatf("completion record %0d", i));
+    env.reg_read(`CHV_REG_COMPL, data);
+    chv_log::info($sformatf("empty COMPL reads %08h", data));
+    if (data[31]) chv_log::error($sformatf("COMPL valid after every record was read: %08h", data));
+
+    // write one to clear, the interrupt and its enable
+    env.reg_write(`CHV_REG_IRQ_STATUS, 32'h01);
+    env.expect_reg(`CHV_REG_IRQ_STATUS, 32'h1f, 32'h14, "done bit cleared alone");
+    env.reg_write(`CHV_REG_IRQ_STATUS, 32'h00);
+    env.expect_reg(`CHV_REG_IRQ_STATUS, 32'h1f, 32'h14, "a write of zero clears nothing");
+    if (env.ctl.irq) chv_log::error("irq high with every interrupt disabled");
+    env.reg_write(`CHV_REG_IRQ_ENABLE, 32'h08);
+    repeat (3) @(posedge env.ctl.clk);
+    if (env.ctl.irq) chv_log::error("irq high with only an idle bit enabled");
+    env.reg_write(`CHV_REG_IRQ_ENABLE, 32'h10);
+    repeat (3) @(posedge env.ctl.clk);
+    if (!env.ctl.irq) chv_log::error("irq low with the overflow bit set and enabled");
+    env.reg_write(`CHV_REG_IRQ_STATUS, 32'h10);
+    repeat (3) @(posedge env.ctl.clk);
+    if (env.ctl.irq) chv_log::error("irq high after the enabled bit was cleared");
+    env.reg_write(`CHV_REG_IRQ_ENABLE, 0);
+
+    // read and write in one cycle
+    read_and_write(`CHV_REG_CNT_JOBS, `CHV_REG_CNT_CLEAR, 1, data);
+    if (data != COMPLQ_DEPTH + 1) chv_log::error($sformatf("CNT_JOBS read with a CNT_CLEAR write gave %0d", data));
+    for (int offset = `CHV_REG_CNT_JOBS; offset <= `CHV_REG_PERF_SLOTS; offset += 4)
+      env.expect_reg(offset, 32'hffffffff, 0, "counter after CNT_CLEAR");
+    read_and_write(`CHV_REG_IRQ_STATUS, `CHV_REG_IRQ_STATUS, 32'h1f, data);
+    if (data[4:0] != 5'h04) chv_log::error($sformatf("IRQ_STATUS read with a clearing write gave %02h", data[4:0]));
+    env.expect_reg(`CHV_REG_IRQ_STATUS, 32'h1f, 0, "IRQ_STATUS after the clearing write");
+  endtask
+endclass
