@@ -80,7 +80,8 @@ module chv_bt_sva #(
     input                     list_valid,
     input [              2:0] saves_owed
 );
-  // checks start two edges after reset release, since rst_n may rise on a clock edge
+  // checks that look back a cycle start two edges after reset release, since
+  // rst_n may rise on a clock edge and the past sample would predate the reset
   logic reset_settled = 1'b0;
   logic reset_released = 1'b0;
   always @(posedge clk) begin
@@ -185,10 +186,10 @@ module chv_bt_sva #(
 
   // advance enables
   adv_back_is_not_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) pipe_adv_back == !wb_hold);
+  assert property (@(posedge clk) disable iff (!rst_n) pipe_adv_back == !wb_hold);
 
   adv_front_rule :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled)
+  assert property (@(posedge clk) disable iff (!rst_n)
       pipe_adv_front == (pipe_adv_back && !rd_stall));
 
   // stage valids
@@ -257,49 +258,49 @@ module chv_bt_sva #(
       drop |=> !is_valid && !de_valid && !rd_valid && !sc_valid && !wb_valid);
 
   parity_rows_never_stall :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) rd_valid && rd_parity |-> !rd_stall);
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid && rd_parity |-> !rd_stall);
 
   // hold at WB
   hold_only_first_row :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled)
+  assert property (@(posedge clk) disable iff (!rst_n)
       wb_hold |-> wb_valid && wb_first && (wb_row == 0));
 
   first_row_after_decision :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled)
+  assert property (@(posedge clk) disable iff (!rst_n)
       first_write |-> (first_rows_written <= decisions + sweep_decision));
 
   first_row_waits_one_decision :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled)
+  assert property (@(posedge clk) disable iff (!rst_n)
       first_write && (first_rows_written > decisions) |-> decide_go);
 
   issue_within_limit :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) first_issue |-> run_sweeps_issued < run_limit);
+  assert property (@(posedge clk) disable iff (!rst_n) first_issue |-> run_sweeps_issued < run_limit);
 
   // snapshots
   restore_slot_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled)
+  assert property (@(posedge clk) disable iff (!rst_n)
       snap_read |-> read_slot < SNAPSHOTS && read_slot < depth);
 
   capture_slot_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled)
+  assert property (@(posedge clk) disable iff (!rst_n)
       snap_write |-> write_slot < SNAPSHOTS && write_slot < depth);
 
   one_port_access :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) !(snap_read && snap_write));
+  assert property (@(posedge clk) disable iff (!rst_n) !(snap_read && snap_write));
 
   no_capture_in_restore_sweep :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) snap_write && !sum_valid |-> !restore_sweep);
+  assert property (@(posedge clk) disable iff (!rst_n) snap_write && !sum_valid |-> !restore_sweep);
 
   no_restore_while_capturing :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) snap_read |-> !capture_reg && !capture_active);
+  assert property (@(posedge clk) disable iff (!rst_n) snap_read |-> !capture_reg && !capture_active);
 
   // restore read in IS, data registered at the end of DE
   restore_on_drained_pipe :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled)
+  assert property (@(posedge clk) disable iff (!rst_n)
       snap_read && is_row == 0 |-> !de_valid && !rd_valid && !sc_valid && !wb_valid);
 
   no_capture_behind_restore :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) de_restore || rd_restore |-> !snap_write);
+  assert property (@(posedge clk) disable iff (!rst_n) de_restore || rd_restore |-> !snap_write);
 
   restore_data_held_in_de :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_settled)
@@ -321,51 +322,51 @@ module chv_bt_sva #(
 
   // search bounds
   trials_within_budget :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) run_decoding |-> trials <= budget);
+  assert property (@(posedge clk) disable iff (!rst_n) run_decoding |-> trials <= budget);
 
   trial_only_below_budget :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) trial_go |-> trials < budget);
+  assert property (@(posedge clk) disable iff (!rst_n) trial_go |-> trials < budget);
 
   level_below_depth :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) search_busy |-> level < depth);
+  assert property (@(posedge clk) disable iff (!rst_n) search_busy |-> level < depth);
 
   boundary_fits_fixed_slot :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) boundary_cycles < 16);
+  assert property (@(posedge clk) disable iff (!rst_n) boundary_cycles < 16);
 
   saves_in_step :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled)
+  assert property (@(posedge clk) disable iff (!rst_n)
       list_valid && run_decoding |-> saves_owed != 0);
 
   saves_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) saves_owed <= 4);
+  assert property (@(posedge clk) disable iff (!rst_n) saves_owed <= 4);
 
   // decisions and copies
   copies_only_at_decisions :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled)
+  assert property (@(posedge clk) disable iff (!rst_n)
       copy_last || copy_best_post || copy_best_last |-> sum_valid && running);
 
   copy_last_every_sweep :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) copy_last == sweep_decision);
+  assert property (@(posedge clk) disable iff (!rst_n) copy_last == sweep_decision);
 
   one_best_source :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) !(copy_best_post && copy_best_last));
+  assert property (@(posedge clk) disable iff (!rst_n) !(copy_best_post && copy_best_last));
 
   summary_only_when_open :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) sum_valid |-> running);
+  assert property (@(posedge clk) disable iff (!rst_n) sum_valid |-> running);
 
   // job lifetime
   start_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) job_start |-> !run_active);
+  assert property (@(posedge clk) disable iff (!rst_n) job_start |-> !run_active);
 
   active_after_start :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) job_start |=> run_active && run_decoding);
 
   result_once_per_job :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled)
+  assert property (@(posedge clk) disable iff (!rst_n)
       (results_owed <= 1) && (!handover || results_owed == 1));
 
   start_after_handover :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) job_start |-> results_owed == 0);
+  assert property (@(posedge clk) disable iff (!rst_n) job_start |-> results_owed == 0);
 
   res_valid_holds :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) res_valid && !res_ready |=> res_valid);
@@ -378,7 +379,7 @@ module chv_bt_sva #(
       result_done && run_active && !run_decoding |=> !run_active);
 
   init_only_when_decoding :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) prior_rd_en |-> run_decoding && !is_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) prior_rd_en |-> run_decoding && !is_valid);
 
   init_write_follows_read :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) init_wr_en |-> $past(
@@ -387,49 +388,49 @@ module chv_bt_sva #(
 
   // performance totals
   perf_at_sweep_decisions :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) perf_sweep == sweep_decision);
+  assert property (@(posedge clk) disable iff (!rst_n) perf_sweep == sweep_decision);
 
   perf_sweep_fully_decoded :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) perf_sweep |-> sweeps_reported < sweeps_decoded);
+  assert property (@(posedge clk) disable iff (!rst_n) perf_sweep |-> sweeps_reported < sweeps_decoded);
 
   perf_slots_sum_rows :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled)
+  assert property (@(posedge clk) disable iff (!rst_n)
       perf_sweep |-> perf_slots == slot_total[report_index]);
 
   perf_cycles_span_issue :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) perf_sweep |-> perf_cycles == expected_cycles);
+  assert property (@(posedge clk) disable iff (!rst_n) perf_sweep |-> perf_cycles == expected_cycles);
 
   perf_cycles_cover_rows :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) perf_sweep |-> perf_cycles >= code_w);
+  assert property (@(posedge clk) disable iff (!rst_n) perf_sweep |-> perf_cycles >= code_w);
 
   sweeps_in_flight_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) sweeps_started - sweeps_reported < 8);
+  assert property (@(posedge clk) disable iff (!rst_n) sweeps_started - sweeps_reported < 8);
 
   record_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled)
+  assert property (@(posedge clk) disable iff (!rst_n)
       record_push && !perf_sweep |-> record_count < 5);
 
   record_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) perf_sweep |-> record_count != 0);
+  assert property (@(posedge clk) disable iff (!rst_n) perf_sweep |-> record_count != 0);
 
   // coverage of the short-table cases
   hold_cover :
   cover property (@(posedge clk) disable iff (!rst_n || !reset_settled) wb_hold ##1 pipe_adv_back && wb_valid);
 
   drop_held_row_cover :
-  cover property (@(posedge clk) disable iff (!rst_n || !reset_settled) drop && wb_hold);
+  cover property (@(posedge clk) disable iff (!rst_n) drop && wb_hold);
 
   push_cover :
-  cover property (@(posedge clk) disable iff (!rst_n || !reset_settled) trial_go && level != 0);
+  cover property (@(posedge clk) disable iff (!rst_n) trial_go && level != 0);
 
   working_base_cover :
-  cover property (@(posedge clk) disable iff (!rst_n || !reset_settled) snap_write && restore_sweep == 0 && trials != 0);
+  cover property (@(posedge clk) disable iff (!rst_n) snap_write && restore_sweep == 0 && trials != 0);
 
   deep_record_queue_cover :
-  cover property (@(posedge clk) disable iff (!rst_n || !reset_settled) record_count >= 3);
+  cover property (@(posedge clk) disable iff (!rst_n) record_count >= 3);
 
   abort_cover :
-  cover property (@(posedge clk) disable iff (!rst_n || !reset_settled) abort_run && running);
+  cover property (@(posedge clk) disable iff (!rst_n) abort_run && running);
 
 endmodule
 

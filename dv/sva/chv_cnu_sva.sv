@@ -39,13 +39,6 @@ module chv_cnu_sva #(
     input logic                                                 state_wr_en,
     input logic [LANES+(LANES/4)*(2*`CHV_MAG_W+`CHV_POS_W)-1:0] state_wr_data
 );
-  // checks start two edges after reset release, since rst_n may rise on a clock edge
-  logic reset_settled = 1'b0;
-  logic reset_released = 1'b0;
-  always @(posedge clk) begin
-    reset_released <= rst_n;
-    reset_settled  <= reset_released && rst_n;
-  end
 
   `include "chv_params.vh"
 
@@ -203,49 +196,49 @@ module chv_cnu_sva #(
   end
 
   no_write_on_parity :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) wb_valid && wb_parity |-> !state_wr_en);
+  assert property (@(posedge clk) disable iff (!rst_n) wb_valid && wb_parity |-> !state_wr_en);
 
   write_needs_wb_advance :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) state_wr_en |-> wb_valid && pipe_adv_back);
+  assert property (@(posedge clk) disable iff (!rst_n) state_wr_en |-> wb_valid && pipe_adv_back);
 
   written_min1n_below_min2n :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) state_wr_en |-> min_order_ok);
+  assert property (@(posedge clk) disable iff (!rst_n) state_wr_en |-> min_order_ok);
 
   written_pos_below_weight :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) state_wr_en |-> pos_in_weight_ok);
+  assert property (@(posedge clk) disable iff (!rst_n) state_wr_en |-> pos_in_weight_ok);
 
   sc_msg_is_sat6 :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) sc_valid |-> sc_msg_in_range);
+  assert property (@(posedge clk) disable iff (!rst_n) sc_valid |-> sc_msg_in_range);
 
   r_old_zero_in_first_sweep :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled)
+  assert property (@(posedge clk) disable iff (!rst_n)
       rd_valid && pipe_adv_front && rd_zero_r |-> r_old_zero);
 
   r_old_is_last_r_new :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled)
+  assert property (@(posedge clk) disable iff (!rst_n)
       rd_valid && pipe_adv_front && !rd_zero_r && !rd_restore && !sc_same_row &&
       shadow_known[rd_row] |-> r_old_match);
 
   r_old_from_snapshot :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled)
+  assert property (@(posedge clk) disable iff (!rst_n)
       rd_valid && pipe_adv_front && rd_restore && !rd_zero_r |-> r_old_restored);
 
   row_used_is_snapshot :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled)
+  assert property (@(posedge clk) disable iff (!rst_n)
       rd_valid && rd_restore && !rd_zero_r |-> rd_cs_used === rd_snap_cs);
 
   cs_old_carried_to_wb :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) wb_valid |-> wb_cs_old === wb_cs_used);
+  assert property (@(posedge clk) disable iff (!rst_n) wb_valid |-> wb_cs_old === wb_cs_used);
 
   no_restore_on_parity :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) wb_valid && wb_parity |-> !wb_restore);
+  assert property (@(posedge clk) disable iff (!rst_n) wb_valid && wb_parity |-> !wb_restore);
 
   same_row_forward_cover :
-  cover property (@(posedge clk) disable iff (!rst_n || !reset_settled)
+  cover property (@(posedge clk) disable iff (!rst_n)
       rd_valid && pipe_adv_front && !rd_zero_r && state_wr_en && (wb_row == rd_row));
 
   restore_cover :
-  cover property (@(posedge clk) disable iff (!rst_n || !reset_settled)
+  cover property (@(posedge clk) disable iff (!rst_n)
       rd_valid && pipe_adv_front && rd_restore && !rd_zero_r);
 
 endmodule

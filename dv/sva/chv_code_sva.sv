@@ -45,7 +45,8 @@ module chv_code_sva #(
     input wire            prior_rd_buf,
     input wire [DE_W-1:0] de_bus
 );
-  // checks start two edges after reset release, since rst_n may rise on a clock edge
+  // checks that look back a cycle start two edges after reset release, since
+  // rst_n may rise on a clock edge and the past sample would predate the reset
   logic reset_settled = 1'b0;
   logic reset_released = 1'b0;
   always @(posedge clk) begin
@@ -140,13 +141,13 @@ module chv_code_sva #(
 
   // one write burst at a time
   aw_blocked_while_open :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) write_open |-> !s_axi_awready);
+  assert property (@(posedge clk) disable iff (!rst_n) write_open |-> !s_axi_awready);
 
   w_only_inside_burst :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) s_axi_wready |-> write_open && !wlast_seen);
+  assert property (@(posedge clk) disable iff (!rst_n) s_axi_wready |-> write_open && !wlast_seen);
 
   b_after_wlast :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) s_axi_bvalid |-> write_open && wlast_seen);
+  assert property (@(posedge clk) disable iff (!rst_n) s_axi_bvalid |-> write_open && wlast_seen);
 
   b_stable :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) s_axi_bvalid && !s_axi_bready |=>
@@ -157,25 +158,25 @@ module chv_code_sva #(
   ));
 
   bid_matches_awid :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) s_axi_bvalid |-> s_axi_bid == awid_seen);
+  assert property (@(posedge clk) disable iff (!rst_n) s_axi_bvalid |-> s_axi_bid == awid_seen);
 
   bad_burst_slverr :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) s_axi_bvalid && burst_bad |->
+  assert property (@(posedge clk) disable iff (!rst_n) s_axi_bvalid && burst_bad |->
       s_axi_bresp == RESP_SLVERR);
 
   // read bursts
   ar_blocked_while_open :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) read_open |-> !s_axi_arready);
+  assert property (@(posedge clk) disable iff (!rst_n) read_open |-> !s_axi_arready);
 
   r_only_inside_burst :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) s_axi_rvalid |-> read_open);
+  assert property (@(posedge clk) disable iff (!rst_n) s_axi_rvalid |-> read_open);
 
   r_fields :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) s_axi_rvalid |->
+  assert property (@(posedge clk) disable iff (!rst_n) s_axi_rvalid |->
       s_axi_rid == arid_seen && s_axi_rdata == 64'd0 && s_axi_rresp == RESP_SLVERR);
 
   r_beat_count :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) s_axi_rvalid |->
+  assert property (@(posedge clk) disable iff (!rst_n) s_axi_rvalid |->
       s_axi_rlast == (beats_left == 9'd1));
 
   r_stable :
@@ -188,15 +189,15 @@ module chv_code_sva #(
 
   // memory ports shared by the slave, the check pass and the sweep
   table_write_free :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) table_wr |->
+  assert property (@(posedge clk) disable iff (!rst_n) table_wr |->
       !jobs_active && !check_busy && code_state != `CHV_CODE_CHECKING);
 
   sweep_read_alone :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) is_valid && pipe_adv_front |->
+  assert property (@(posedge clk) disable iff (!rst_n) is_valid && pipe_adv_front |->
       !table_wr && !check_busy);
 
   prior_read_alone :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) prior_rd_en |-> !prior_wr[prior_rd_buf]);
+  assert property (@(posedge clk) disable iff (!rst_n) prior_rd_en |-> !prior_wr[prior_rd_buf]);
 
   de_stable_without_read :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_settled)
@@ -208,21 +209,21 @@ module chv_code_sva #(
 
   // commit
   commit_done_once :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) commit_done |-> commit_open);
+  assert property (@(posedge clk) disable iff (!rst_n) commit_done |-> commit_open);
 
   commit_done_result :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) commit_done |->
+  assert property (@(posedge clk) disable iff (!rst_n) commit_done |->
       code_state == `CHV_CODE_COMMITTED || code_state == `CHV_CODE_FAILED);
 
   checking_while_open :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled)
+  assert property (@(posedge clk) disable iff (!rst_n)
       (code_state == `CHV_CODE_CHECKING) == (commit_open && !commit_done));
 
   pass_length :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) commit_open |-> pass_cycles <= PASS_LIMIT);
+  assert property (@(posedge clk) disable iff (!rst_n) commit_open |-> pass_cycles <= PASS_LIMIT);
 
   dims_zero_unless_committed :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) code_state != `CHV_CODE_COMMITTED |->
+  assert property (@(posedge clk) disable iff (!rst_n) code_state != `CHV_CODE_COMMITTED |->
       code_zero);
 
 endmodule

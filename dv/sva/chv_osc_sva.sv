@@ -34,7 +34,8 @@ module chv_osc_sva #(
     input logic                    best_load,
     input logic [K_MAX*WORD_W-1:0] best_list
 );
-  // checks start two edges after reset release, since rst_n may rise on a clock edge
+  // checks that look back a cycle start two edges after reset release, since
+  // rst_n may rise on a clock edge and the past sample would predate the reset
   logic reset_settled = 1'b0;
   logic reset_released = 1'b0;
   always @(posedge clk) begin
@@ -99,7 +100,7 @@ module chv_osc_sva #(
 
   // lfsr
   lfsr_not_zero :
-  assert property (disable iff (!rst_n || !reset_settled) lfsr != '0);
+  assert property (disable iff (!rst_n) lfsr != '0);
 
   lfsr_seed_loaded :
   assert property (disable iff (!rst_n || !reset_settled) seed_load |=> lfsr == (($past(
@@ -152,7 +153,7 @@ module chv_osc_sva #(
   ) && list_count <= K_MAX);
 
   list_tail_clear :
-  assert property (disable iff (!rst_n || !reset_settled) list_valid |-> tail_clear);
+  assert property (disable iff (!rst_n) list_valid |-> tail_clear);
 
   list_held :
   assert property (disable iff (!rst_n || !reset_settled) !list_valid |-> $stable(

@@ -42,7 +42,8 @@ module chv_regs_q_sva #(
     input [             31:0] perf_cycles_count,
     input [             31:0] perf_slots_count
 );
-  // checks start two edges after reset release, since rst_n may rise on a clock edge
+  // checks that look back a cycle start two edges after reset release, since
+  // rst_n may rise on a clock edge and the past sample would predate the reset
   logic reset_settled = 1'b0;
   logic reset_released = 1'b0;
   always @(posedge clk) begin
@@ -95,7 +96,7 @@ module chv_regs_q_sva #(
   ));
 
   one_address_each :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled)
+  assert property (@(posedge clk) disable iff (!rst_n)
       !(s_axil_arready && ar_have) && !(s_axil_awready && aw_have) &&
       !(s_axil_wready && w_have));
 
@@ -104,7 +105,7 @@ module chv_regs_q_sva #(
       s_axil_arvalid && s_axil_arready |=> ar_have);
 
   one_response_at_a_time :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) !(s_axil_rvalid && s_axil_bvalid));
+  assert property (@(posedge clk) disable iff (!rst_n) !(s_axil_rvalid && s_axil_bvalid));
 
   read_performed :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_settled)
@@ -126,26 +127,26 @@ module chv_regs_q_sva #(
 
   // job queue
   queue_count_bound :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) queue_count <= 3'd4);
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= 3'd4);
 
   queue_count_matches :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled)
+  assert property (@(posedge clk) disable iff (!rst_n)
       queue_count == 3'(occupied[0] + occupied[1] + occupied[2] + occupied[3]));
 
   no_push_when_full :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) jobq_push |-> queue_count < 3'd4);
+  assert property (@(posedge clk) disable iff (!rst_n) jobq_push |-> queue_count < 3'd4);
 
   push_into_free_slot :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) jobq_push |-> !occupied[jobq_push_slot]);
+  assert property (@(posedge clk) disable iff (!rst_n) jobq_push |-> !occupied[jobq_push_slot]);
 
   no_pop_when_empty :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) job_start |-> queue_count != 3'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) job_start |-> queue_count != 3'd0);
 
   pop_a_pushed_job :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) job_start |-> occupied[jobq_head_slot]);
+  assert property (@(posedge clk) disable iff (!rst_n) job_start |-> occupied[jobq_head_slot]);
 
   abort_a_queued_job :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) abort_queued |-> occupied[abort_slot]);
+  assert property (@(posedge clk) disable iff (!rst_n) abort_queued |-> occupied[abort_slot]);
 
   // every started job gives exactly one result
   logic in_flight;
@@ -161,24 +162,24 @@ module chv_regs_q_sva #(
   end
 
   start_after_result :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) job_start |-> !in_flight);
+  assert property (@(posedge clk) disable iff (!rst_n) job_start |-> !in_flight);
 
   result_of_a_started_job :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) result_done |-> in_flight && !job_start);
+  assert property (@(posedge clk) disable iff (!rst_n) result_done |-> in_flight && !job_start);
 
   // commit requests
   commit_only_when_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) commit_req |-> !jobs_active);
+  assert property (@(posedge clk) disable iff (!rst_n) commit_req |-> !jobs_active);
 
   queue_keeps_jobs_active :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) queue_count != 0 |-> jobs_active);
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count != 0 |-> jobs_active);
 
   // completion queue
   compl_count_bound :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) compl_count <= 4'd8);
+  assert property (@(posedge clk) disable iff (!rst_n) compl_count <= 4'd8);
 
   compl_pop_not_empty :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) compl_pop |-> compl_count != 0);
+  assert property (@(posedge clk) disable iff (!rst_n) compl_pop |-> compl_count != 0);
 
   // performance counters move only with a sweep report
   perf_counters_add_report :
@@ -205,10 +206,10 @@ module chv_regs_q_sva #(
   ));
 
   full_queue_cover :
-  cover property (@(posedge clk) disable iff (!rst_n || !reset_settled) queue_count == 3'd4);
+  cover property (@(posedge clk) disable iff (!rst_n) queue_count == 3'd4);
 
   compl_overflow_cover :
-  cover property (@(posedge clk) disable iff (!rst_n || !reset_settled) result_done && compl_count == 4'd8);
+  cover property (@(posedge clk) disable iff (!rst_n) result_done && compl_count == 4'd8);
 
 endmodule
 

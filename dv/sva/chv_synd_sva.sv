@@ -39,7 +39,8 @@ module chv_synd_sva #(
     input logic       buf_write,
     input logic       buf_write_sel
 );
-  // checks start two edges after reset release, since rst_n may rise on a clock edge
+  // checks that look back a cycle start two edges after reset release, since
+  // rst_n may rise on a clock edge and the past sample would predate the reset
   logic reset_settled = 1'b0;
   logic reset_released = 1'b0;
   always @(posedge clk) begin
@@ -104,7 +105,7 @@ module chv_synd_sva #(
   ));
 
   s_axis_ready_needs_free_buffer :
-  assert property (disable iff (!rst_n || !reset_settled) s_first && s_axis_tready |-> buf_busy != 2'b11);
+  assert property (disable iff (!rst_n) s_first && s_axis_tready |-> buf_busy != 2'b11);
 
   stray_one_per_packet :
   assert property (disable iff (!rst_n || !reset_settled) stray_pulse |-> $past(s_first && s_hs));
@@ -126,11 +127,11 @@ module chv_synd_sva #(
   ));
 
   m_axis_tag_in_header :
-  assert property (disable iff (!rst_n || !reset_settled) m_axis_tvalid |-> m_axis_tuser == m_axis_tdata[7:0] ||
+  assert property (disable iff (!rst_n) m_axis_tvalid |-> m_axis_tuser == m_axis_tdata[7:0] ||
       m_beats != 0);
 
   m_axis_packet_length :
-  assert property (disable iff (!rst_n || !reset_settled) m_hs && m_axis_tlast |-> m_beats + 1 == m_expected);
+  assert property (disable iff (!rst_n) m_hs && m_axis_tlast |-> m_beats + 1 == m_expected);
 
   m_axis_last_ends :
   assert property (disable iff (!rst_n || !reset_settled) m_hs && m_axis_tlast |=> !m_axis_tvalid);
@@ -139,7 +140,7 @@ module chv_synd_sva #(
   assert property (disable iff (!rst_n || !reset_settled) res_valid && res_ready |=> m_axis_tvalid && result_busy);
 
   no_handover_while_busy :
-  assert property (disable iff (!rst_n || !reset_settled) result_busy |-> !res_ready);
+  assert property (disable iff (!rst_n) result_busy |-> !res_ready);
 
   done_after_last_beat :
   assert property (disable iff (!rst_n || !reset_settled) m_hs && m_axis_tlast |=> result_done);
@@ -160,17 +161,17 @@ module chv_synd_sva #(
 
   // buffer ownership
   head_status_exclusive :
-  assert property (disable iff (!rst_n || !reset_settled) head_synd_ready |-> head_synd_err == 8'h00);
+  assert property (disable iff (!rst_n) head_synd_ready |-> head_synd_err == 8'h00);
 
   head_buffer_not_written :
-  assert property (disable iff (!rst_n || !reset_settled)
+  assert property (disable iff (!rst_n)
     head_synd_ready && buf_write |-> buf_write_sel != head_synd_buf);
 
   run_buffer_not_written :
-  assert property (disable iff (!rst_n || !reset_settled) run_owned && buf_write |-> buf_write_sel != run_buf);
+  assert property (disable iff (!rst_n) run_owned && buf_write |-> buf_write_sel != run_buf);
 
   run_buffer_gathered :
-  assert property (disable iff (!rst_n || !reset_settled) run_owned |-> job_synd_buf == run_buf);
+  assert property (disable iff (!rst_n) run_owned |-> job_synd_buf == run_buf);
 
   written_buffer_owned :
   assert property (disable iff (!rst_n || !reset_settled) buf_write && !s_axis_tlast |=> buf_busy[$past(

@@ -35,13 +35,6 @@ module chv_vnu_sva #(
     input [LANES*$clog2(N_MAX)-1:0] wb_lane_var,
     input [              LANES-1:0] wb_lane_active
 );
-  // checks start two edges after reset release, since rst_n may rise on a clock edge
-  logic reset_settled = 1'b0;
-  logic reset_released = 1'b0;
-  always @(posedge clk) begin
-    reset_released <= rst_n;
-    reset_settled  <= reset_released && rst_n;
-  end
 
   localparam VAR_W = $clog2(N_MAX);
   localparam BANK_W = $clog2(LANES);
@@ -177,103 +170,103 @@ module chv_vnu_sva #(
   end
 
   property restore_not_on_parity_p;
-    @(posedge clk) disable iff (!rst_n || !reset_settled) rd_valid && rd_restore |-> !rd_parity;
+    @(posedge clk) disable iff (!rst_n) rd_valid && rd_restore |-> !rd_parity;
   endproperty
   restore_not_on_parity_a :
   assert property (restore_not_on_parity_p);
 
   property force_not_on_parity_p;
-    @(posedge clk) disable iff (!rst_n || !reset_settled) rd_valid && rd_force_en |-> !rd_parity;
+    @(posedge clk) disable iff (!rst_n) rd_valid && rd_force_en |-> !rd_parity;
   endproperty
   force_not_on_parity_a :
   assert property (force_not_on_parity_p);
 
   property restored_from_snapshot_p;
-    @(posedge clk) disable iff (!rst_n || !reset_settled) rd_valid && rd_restore |-> snapshot_ok;
+    @(posedge clk) disable iff (!rst_n) rd_valid && rd_restore |-> snapshot_ok;
   endproperty
   restored_from_snapshot_a :
   assert property (restored_from_snapshot_p);
 
   property q_follows_forcing_p;
-    @(posedge clk) disable iff (!rst_n || !reset_settled) rd_valid && !rd_parity |-> q_ok;
+    @(posedge clk) disable iff (!rst_n) rd_valid && !rd_parity |-> q_ok;
   endproperty
   q_follows_forcing_a :
   assert property (q_follows_forcing_p);
 
   property post_old_carried_p;
-    @(posedge clk) disable iff (!rst_n || !reset_settled) wb_valid |-> post_old_ok;
+    @(posedge clk) disable iff (!rst_n) wb_valid |-> post_old_ok;
   endproperty
   post_old_carried_a :
   assert property (post_old_carried_p);
 
   // pending-bit protocol
   property wb_writes_pending_p;
-    @(posedge clk) disable iff (!rst_n || !reset_settled) wb_write |-> !wb_unowned;
+    @(posedge clk) disable iff (!rst_n) wb_write |-> !wb_unowned;
   endproperty
   wb_writes_pending_a :
   assert property (wb_writes_pending_p);
 
   property rd_reads_settled_p;
-    @(posedge clk) disable iff (!rst_n || !reset_settled) rd_advance |-> !rd_hazard;
+    @(posedge clk) disable iff (!rst_n) rd_advance |-> !rd_hazard;
   endproperty
   rd_reads_settled_a :
   assert property (rd_reads_settled_p);
 
   property stall_matches_pending_p;
-    @(posedge clk) disable iff (!rst_n || !reset_settled) rd_stall == (rd_valid & ~rd_parity & rd_hazard);
+    @(posedge clk) disable iff (!rst_n) rd_stall == (rd_valid & ~rd_parity & rd_hazard);
   endproperty
   stall_matches_pending_a :
   assert property (stall_matches_pending_p);
 
   property front_waits_for_stall_p;
-    @(posedge clk) disable iff (!rst_n || !reset_settled) rd_stall |-> !pipe_adv_front;
+    @(posedge clk) disable iff (!rst_n) rd_stall |-> !pipe_adv_front;
   endproperty
   front_waits_for_stall_a :
   assert property (front_waits_for_stall_p);
 
   // bank use of one row
   property rd_banks_distinct_p;
-    @(posedge clk) disable iff (!rst_n || !reset_settled) rd_valid |-> !rd_bank_clash;
+    @(posedge clk) disable iff (!rst_n) rd_valid |-> !rd_bank_clash;
   endproperty
   rd_banks_distinct_a :
   assert property (rd_banks_distinct_p);
 
   property wb_banks_distinct_p;
-    @(posedge clk) disable iff (!rst_n || !reset_settled) wb_write |-> !wb_bank_clash;
+    @(posedge clk) disable iff (!rst_n) wb_write |-> !wb_bank_clash;
   endproperty
   wb_banks_distinct_a :
   assert property (wb_banks_distinct_p);
 
   // initialization, copies and offers
   property init_alone_p;
-    @(posedge clk) disable iff (!rst_n || !reset_settled) init_wr_en |-> !wb_write && !rd_advance && !os_valid;
+    @(posedge clk) disable iff (!rst_n) init_wr_en |-> !wb_write && !rd_advance && !os_valid;
   endproperty
   init_alone_a :
   assert property (init_alone_p);
 
   property one_best_copy_p;
-    @(posedge clk) disable iff (!rst_n || !reset_settled) copy_best_last |-> !copy_best_post;
+    @(posedge clk) disable iff (!rst_n) copy_best_last |-> !copy_best_post;
   endproperty
   one_best_copy_a :
   assert property (one_best_copy_p);
 
   property offer_needs_valid_p;
-    @(posedge clk) disable iff (!rst_n || !reset_settled) (|os_offer) |-> os_valid;
+    @(posedge clk) disable iff (!rst_n) (|os_offer) |-> os_valid;
   endproperty
   offer_needs_valid_a :
   assert property (offer_needs_valid_p);
 
   stall_cover :
-  cover property (@(posedge clk) disable iff (!rst_n || !reset_settled) rd_stall);
+  cover property (@(posedge clk) disable iff (!rst_n) rd_stall);
 
   restore_cover :
-  cover property (@(posedge clk) disable iff (!rst_n || !reset_settled) rd_advance && rd_restore);
+  cover property (@(posedge clk) disable iff (!rst_n) rd_advance && rd_restore);
 
   force_cover :
-  cover property (@(posedge clk) disable iff (!rst_n || !reset_settled) rd_advance && rd_force_en);
+  cover property (@(posedge clk) disable iff (!rst_n) rd_advance && rd_force_en);
 
   bypass_cover :
-  cover property (@(posedge clk) disable iff (!rst_n || !reset_settled) rd_advance && wb_write && (|wb_writes));
+  cover property (@(posedge clk) disable iff (!rst_n) rd_advance && wb_write && (|wb_writes));
 
 endmodule
 
