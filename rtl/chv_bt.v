@@ -272,6 +272,7 @@ module chv_bt #(
   wire                   search_over;
   wire                   search_pass;
   wire                   saves_done;
+  wire                   base_kept;
   wire                   save_en;
 
   assign running = (state_reg == ST_RUN);
@@ -295,6 +296,11 @@ module chv_bt #(
   assign pass_success = exact_zero;
 
   assign decide_go = sweep_sum & ~sweep_end;
+
+  // The working state is still the base of the level pushed by the last run when that
+  // run ended on its base sweep. It is kept only if the trial runs at that level, because
+  // a pushed level with no candidates is popped and the trial then runs at a lower level.
+  assign base_kept = base_last_reg & (search_level == save_level_reg);
   assign capture_now = base_sweep & decide_go;
   assign run_over = sweep_sum & ~sweep_success & ~abort_now & last_sweep;
   assign plain_over = run_over & run_plain_reg & ~search_on_reg;
@@ -612,11 +618,11 @@ module chv_bt #(
         default: state_reg <= ST_IDLE;
       endcase
 
-      // trial launch, the level base is still the working state when its base sweep ended a run
+      // trial launch
       if (searching && trial_go && !job_end) begin
         run_plain_reg <= 1'b0;
         run_sweep_reg <= {`CHV_ITER_W{1'b0}};
-        run_restore_reg <= ~base_last_reg;
+        run_restore_reg <= ~base_kept;
         run_force_reg <= 1'b1;
         run_level_reg <= search_level;
         save_level_reg <= search_level + 1'b1;
@@ -624,7 +630,7 @@ module chv_bt #(
         trial_min_reg <= {1'b0, search_level_u};
         trial_best_reg <= 1'b0;
         base_last_reg <= 1'b0;
-        capture_reg <= base_last_reg;
+        capture_reg <= base_kept;
         capture_slot_reg <= search_level;
       end
     end

@@ -71,6 +71,8 @@ module chv_bt_sva #(
     input                     capture_reg,
     input                     restore_sweep,
     input                     working_capture,
+    input                     launch,
+    input                     level_first,
     input [              2:0] depth,
     input [             15:0] budget,
     input [             15:0] trials,
@@ -302,6 +304,11 @@ module chv_bt_sva #(
   no_capture_behind_restore :
   assert property (@(posedge clk) disable iff (!rst_n) de_restore || rd_restore |-> !snap_write);
 
+  // a trial skips its restore only on the first candidate of a freshly pushed level
+  kept_base_on_pushed_level :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled)
+      launch && !level_first |=> !working_capture);
+
   restore_data_held_in_de :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_settled)
       de_restore && !pipe_adv_front |=> snap_rdata === $past(
@@ -505,6 +512,8 @@ bind chv_bt chv_bt_sva #(
     .capture_reg    (capture_reg),
     .restore_sweep  (run_restore_reg && run_sweep_reg == 0),
     .working_capture(!run_plain_reg && !run_restore_reg && run_sweep_reg == 0),
+    .launch         (searching && trial_go && !job_end),
+    .level_first    (u_search.next == 0),
     .depth          (depth_reg),
     .budget         (budget_reg),
     .trials         (res_trials),
