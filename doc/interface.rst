@@ -616,7 +616,8 @@ count U_d, its candidate list and the index of its next candidate.
   The next trial runs at level d + 1. Otherwise the next trial takes the next
   candidate of level d.
 * A level whose candidates are used up is popped, and the search continues
-  with the next candidate of the level below. The search ends when level 0
+  with the next candidate of the level below. A level pushed with an empty
+  list is popped at once. The search ends when level 0
   is used up or when the number of trials started reaches the budget and the
   last trial has ended.
 

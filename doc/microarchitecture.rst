@@ -304,7 +304,8 @@ writes its slot row in WB from ``wb_cs_old`` (``chv_cnu``, the check-state
 row used in RD, carried to WB) and ``wb_post_old`` (``chv_vnu``, the
 posteriors read in RD before any forcing, carried to WB). The first sweep of
 a trial whose base is the working state (the base sweep was the last sweep of
-the previous run) reads the working state and captures it in the same way.
+the previous run, and the trial runs at the level that run pushed) reads the
+working state and captures it in the same way.
 
 Restore
 ~~~~~~~
