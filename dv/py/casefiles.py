@@ -148,3 +148,32 @@ def read_jobs(path):
         raise FormatError(f"{path}: expected {count} jobs, found {len(jobs)}")
     return {"num_vars": num_vars, "num_checks": num_checks, "max_iter": max_iter,
             "norm": norm, "priors": priors, "jobs": jobs}
+
+
+def read_results(path, num_vars, count, prefix=False):
+    """Hardware results, one `res <k> <status> <sweeps> <words>` line per job.
+
+    With prefix set, the lines may cover only jobs 0 to n-1 of a shorter run.
+    """
+    words = math.ceil(num_vars / 64)
+    results = {}
+    with open(path) as source:
+        for number, line in enumerate(source, 1):
+            fields = line.split()
+            if not fields or fields[0].startswith("#"):
+                continue
+            if fields[0] != "res" or len(fields) != 4 + words:
+                raise FormatError(f"{path}:{number}: expected res <k> <status> <sweeps> and {words} words")
+            try:
+                k, status, sweeps = int(fields[1]), int(fields[2]), int(fields[3])
+            except ValueError:
+                raise FormatError(f"{path}:{number}: bad integer field") from None
+            if not 0 <= k < count or k in results:
+                raise FormatError(f"{path}:{number}: job {k} out of range or repeated")
+            results[k] = (status, sweeps, unpack_words(fields[4:], num_vars))
+    if prefix:
+        if not results or sorted(results) != list(range(len(results))):
+            raise FormatError(f"{path}: results do not cover jobs 0 to n-1")
+    elif len(results) != count:
+        raise FormatError(f"{path}: {len(results)} results for {count} jobs")
+    return results

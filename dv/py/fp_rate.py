@@ -13,28 +13,6 @@ RATIO_TARGET = 1.25
 STATUS_SUCCESS = 0
 
 
-def read_results(path, num_vars, count):
-    words = math.ceil(num_vars / 64)
-    results = {}
-    with open(path) as source:
-        for number, line in enumerate(source, 1):
-            fields = line.split()
-            if not fields or fields[0].startswith("#"):
-                continue
-            if fields[0] != "res" or len(fields) != 4 + words:
-                raise casefiles.FormatError(f"{path}:{number}: expected res <k> <status> <sweeps> and {words} words")
-            try:
-                k, status, sweeps = int(fields[1]), int(fields[2]), int(fields[3])
-            except ValueError:
-                raise casefiles.FormatError(f"{path}:{number}: bad integer field") from None
-            if not 0 <= k < count or k in results:
-                raise casefiles.FormatError(f"{path}:{number}: job {k} out of range or repeated")
-            results[k] = (status, sweeps, casefiles.unpack_words(fields[4:], num_vars))
-    if len(results) != count:
-        raise casefiles.FormatError(f"{path}: {len(results)} results for {count} jobs")
-    return results
-
-
 def main():
     parser = argparse.ArgumentParser(description="Compare hardware results with the floating-point reference.")
     parser.add_argument("jobs", help="jobs_<label>.txt of a case")
@@ -48,7 +26,7 @@ def main():
         _, logical_sets = casefiles.read_logicals(os.path.join(folder, "logicals.txt"))
         if (num_vars, num_checks) != (spec["num_vars"], spec["num_checks"]):
             raise casefiles.FormatError("table and jobs file disagree on N or M")
-        results = read_results(args.results, num_vars, len(spec["jobs"]))
+        results = casefiles.read_results(args.results, num_vars, len(spec["jobs"]))
     except (OSError, casefiles.FormatError, ValueError) as error:
         print(f"ERROR: {error}")
         return 2

@@ -1,6 +1,5 @@
 #!/usr/bin/env python3
 import argparse
-import math
 import os
 import sys
 
@@ -11,29 +10,6 @@ import minsum
 
 RESOLVED_TARGET = 0.5
 STATUS_SUCCESS = 0
-
-
-def read_results(path, num_vars, count):
-    words = math.ceil(num_vars / 64)
-    results = {}
-    with open(path) as source:
-        for number, line in enumerate(source, 1):
-            fields = line.split()
-            if not fields or fields[0].startswith("#"):
-                continue
-            if fields[0] != "res" or len(fields) != 4 + words:
-                raise casefiles.FormatError(f"{path}:{number}: expected res <k> <status> <sweeps> and {words} words")
-            try:
-                k, status, sweeps = int(fields[1]), int(fields[2]), int(fields[3])
-            except ValueError:
-                raise casefiles.FormatError(f"{path}:{number}: bad integer field") from None
-            if not 0 <= k < count or k in results:
-                raise casefiles.FormatError(f"{path}:{number}: job {k} out of range or repeated")
-            results[k] = (status, sweeps, casefiles.unpack_words(fields[4:], num_vars))
-    # a run limited to fewer jobs covers the first ones of the file
-    if not results or sorted(results) != list(range(len(results))):
-        raise casefiles.FormatError(f"{path}: results do not cover jobs 0 to n-1")
-    return results
 
 
 def outcomes(h, jobs, results, logical_sets):
@@ -64,8 +40,8 @@ def main():
         _, logical_sets = casefiles.read_logicals(os.path.join(folder, "logicals.txt"))
         if (num_vars, num_checks) != (spec["num_vars"], spec["num_checks"]):
             raise casefiles.FormatError("table and jobs file disagree on N or M")
-        plain = read_results(args.plain, num_vars, len(spec["jobs"]))
-        search = read_results(args.search, num_vars, len(spec["jobs"]))
+        plain = casefiles.read_results(args.plain, num_vars, len(spec["jobs"]), prefix=True)
+        search = casefiles.read_results(args.search, num_vars, len(spec["jobs"]), prefix=True)
         if len(plain) != len(search):
             raise casefiles.FormatError(f"{len(plain)} plain results and {len(search)} search results")
     except (OSError, casefiles.FormatError, ValueError, IndexError) as error:
