@@ -117,7 +117,7 @@ def run_tests(args, out):
             kept.append(raw)
     testlist.write_text("\n".join(kept) + "\n")
     command = [sys.executable, str(ROOT / "dv/run_tests.py"), "--testlist", str(testlist),
-               "--out-dir", str(out), "--jobs", str(args.jobs)]
+               "--out-dir", str(out), "--jobs", str(args.jobs), "--timeout", str(args.timeout)]
     print("running", len(kept), "simulations of the", args.build, "build", flush=True)
     return subprocess.run(command, cwd=ROOT).returncode, len(kept)
 
@@ -222,6 +222,8 @@ def main():
     parser.add_argument("--exclusions", type=Path, default=ROOT / "dv/coverage_exclusions.txt")
     parser.add_argument("--out-dir", type=Path, default=ROOT / "build/coverage")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    # builds for coverage run at low optimization, so the longest searches need more than the usual limit
+    parser.add_argument("--timeout", type=int, default=2400, help="wall-clock limit of one simulation in seconds")
     parser.add_argument("--report-only", action="store_true",
                         help="report from the data of the last run without running the tests")
     args = parser.parse_args()
