@@ -180,6 +180,29 @@ class chv_directed_ports extends chv_directed_search;
     end
   endtask
 
+  // m_axis is held after the header of the tag until a correction beat has been stalled
+  task automatic hold_correction(bit [7:0] tag, int done_before);
+    do @(negedge env.ctl.clk);
+    while (!(env.beats.size() > 0 && env.beat_tags[0] == tag) && env.results == done_before);
+    env.knobs.sink_stall_pct = 100;
+
+    while (env.results == done_before) begin
+      @(negedge env.ctl.clk);
+      if (env.results != done_before) break;
+      if (env.beats.size() >= 2) begin
+        while (!env.stalled_now && env.results == done_before) @(negedge env.ctl.clk);
+        repeat (chv_code_gen::pick(0, 6)) @(negedge env.ctl.clk);
+        break;
+      end
+
+      // the knob is changed at the falling edge so that TREADY is high for exactly one cycle
+      env.knobs.sink_stall_pct = 0;
+      @(negedge env.ctl.clk);
+      env.knobs.sink_stall_pct = 100;
+    end
+    env.knobs.sink_stall_pct = 0;
+  endtask
+
   // aborts while decoding, in plain BP and in trials
   task automatic abort_running();
     chv_prior_gen pgen = new();
@@ -190,6 +213,7 @@ class chv_directed_ports extends chv_directed_search;
       chv_expect exp;
       int unsigned performed;
       bit [1:0] resp;
+      int done_before;
       job.tag = 8'h30 + i;
       job.max_iter = chv_code_gen::pick(4, 40);
       job.trial_iter = chv_code_gen::pick(2, 10);
@@ -197,51 +221,81 @@ class chv_directed_ports extends chv_directed_search;
       run_job(job, pgen, 30, 1, exp);
       exp.abort_after = -1;
       wait (exp.packet.finished);
-      repeat (chv_code_gen::pick(0, (job.max_iter + job.budget * job.trial_iter / 2) * env.code.ic()))
-        @(posedge env.ctl.clk);
-      env.axil.write(`CHV_REG_ABORT, {24'd0, job.tag}, resp, performed);
-      exp.abort_cycle = performed;
-      env.drain();
+      done_before = env.results;
+      fork
+        hold_correction(job.tag, done_before);
+        begin
+          repeat (chv_code_gen::pick(0, (job.max_iter + job.budget * job.trial_iter / 2) * env.code.ic()))
+            @(posedge env.ctl.clk);
+          env.axil.write(`CHV_REG_ABORT, {24'd0, job.tag}, resp, performed);
+          exp.abort_cycle = performed;
+          env.drain();
+        end
+      join_any
     end
     check_perf("abort_running");
   endtask
 
   task automatic synd_missing();
+    int code_n[3] = '{100, 100, 200};
+    int code_m[3] = '{70, 40, 150};
     chv_expect jobs[3];
     chv_packet packets[3];
     bit e[];
     bit s[3][];
-    plain_setup(100, 70);
-    env.knobs.quiet();
 
-    // packet 1 lost
-    for (int i = 0; i < 3; i++) begin
-      chv_job job = plain_job(8'h41 + i);
-      make_syndrome(env.code, 5, 0, e, s[i]);
-      env.submit(job, jobs[i]);
-    end
-    jobs[0].fixed = chv_model::rejected(8'h41, ERR_SYND_MISSING);
-    jobs[0].check_bound = 0;
-    env.send_syndrome(jobs[1], s[1]);
-    env.send_syndrome(jobs[2], s[2]);
-    env.drain();
+    foreach (code_m[size]) begin
+      chv_packet stray;
+      bit [31:0] stray_before;
+      int beats;
+      plain_setup(code_n[size], code_m[size]);
+      env.knobs.quiet();
+      beats = (env.code.m + 63) / 64;
 
-    // TLAST of packet 1 lost
-    for (int i = 0; i < 3; i++) begin
-      chv_job job = plain_job(8'h51 + i);
-      make_syndrome(env.code, 5, 0, e, s[i]);
-      env.submit(job, jobs[i]);
-      packets[i] = new(8'h51 + i, s[i], env.code.m);
+      // packet 1 lost
+      for (int i = 0; i < 3; i++) begin
+        chv_job job = plain_job(8'h41 + i);
+        make_syndrome(env.code, 5, 0, e, s[i]);
+        env.submit(job, jobs[i]);
+      end
+      jobs[0].fixed = chv_model::rejected(8'h41, ERR_SYND_MISSING);
+      jobs[0].check_bound = 0;
+      env.send_syndrome(jobs[1], s[1]);
+      env.cov.packet(2, beats);
+      env.send_syndrome(jobs[2], s[2]);
+      env.drain();
+
+      // TLAST of packet 1 lost
+      for (int i = 0; i < 3; i++) begin
+        chv_job job = plain_job(8'h51 + i);
+        make_syndrome(env.code, 5, 0, e, s[i]);
+        env.submit(job, jobs[i]);
+        packets[i] = new(8'h51 + i, s[i], env.code.m);
+      end
+      foreach (packets[1].words[b]) packets[0].words.push_back(packets[1].words[b]);
+      packets[0].last_beat = packets[0].words.size() - 1;
+      jobs[0].fixed = chv_model::rejected(8'h51, ERR_SYND_LENGTH);
+      jobs[0].check_bound = 0;
+      jobs[1].fixed = chv_model::rejected(8'h52, ERR_SYND_MISSING);
+      jobs[1].check_bound = 0;
+      env.attach_syndrome(jobs[0], s[0], packets[0]);
+      env.cov.packet(3, packets[0].words.size());
+      env.attach_syndrome(jobs[2], s[2], packets[2]);
+      env.cov.packet(2, beats);
+      env.drain();
+
+      // stray tag ahead of the real packet
+      env.reg_read(`CHV_REG_CNT_STRAY, stray_before);
+      plain_submit(8'h61, jobs[0], s[0]);
+      make_syndrome(env.code, 5, 0, e, s[1]);
+      stray = new(8'h62, s[1], env.code.m);
+      env.source.queue.push_back(stray);
+      env.cov.packet(1, stray.words.size());
+      env.send_syndrome(jobs[0], s[0]);
+      env.drain();
+      env.expect_reg(`CHV_REG_CNT_STRAY, 32'hffffffff, stray_before + 1,
+                     $sformatf("stray packet count, %0d-beat packets", beats));
     end
-    foreach (packets[1].words[b]) packets[0].words.push_back(packets[1].words[b]);
-    packets[0].last_beat = packets[0].words.size() - 1;
-    jobs[0].fixed = chv_model::rejected(8'h51, ERR_SYND_LENGTH);
-    jobs[0].check_bound = 0;
-    jobs[1].fixed = chv_model::rejected(8'h52, ERR_SYND_MISSING);
-    jobs[1].check_bound = 0;
-    env.attach_syndrome(jobs[0], s[0], packets[0]);
-    env.attach_syndrome(jobs[2], s[2], packets[2]);
-    env.drain();
   endtask
 
   task automatic synd_timeout();
