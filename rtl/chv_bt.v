@@ -68,7 +68,7 @@ module chv_bt #(
     output wire                       pa_parity,
     output wire                       pa_last_row,
     output wire                       os_valid,
-    output wire                       os_sweep_valid,
+    output wire                       os_parity,
     output wire                       os_first_row,
     output wire                       os_last_row,
 
@@ -370,7 +370,7 @@ module chv_bt #(
       .pa_parity     (pa_parity),
       .pa_last_row   (pa_last_row),
       .os_valid      (os_valid),
-      .os_sweep_valid(os_sweep_valid),
+      .os_parity     (os_parity),
       .os_first_row  (os_first_row),
       .os_last_row   (os_last_row),
       .de_slots      (de_slots),

@@ -45,7 +45,7 @@ module chv_bt_pipe #(
     output wire             pa_parity,
     output wire             pa_last_row,
     output wire             os_valid,
-    output wire             os_sweep_valid,
+    output wire             os_parity,
     output wire             os_first_row,
     output wire             os_last_row,
 
@@ -317,7 +317,7 @@ module chv_bt_pipe #(
   assign pa_parity = pa_parity_reg;
   assign pa_last_row = pa_valid_reg & pa_last_reg;
   assign os_valid = os_valid_reg;
-  assign os_sweep_valid = os_valid_reg & ~os_parity_reg;
+  assign os_parity = os_parity_reg;
   assign os_first_row = os_first_reg;
   assign os_last_row = os_last_reg;
 

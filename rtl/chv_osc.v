@@ -20,6 +20,7 @@ module chv_osc #(
 
     // offer stage
     input wire                           os_valid,
+    input wire                           os_parity,
     input wire                           os_first_row,
     input wire                           os_last_row,
     input wire [              LANES-1:0] os_offer,
@@ -71,7 +72,7 @@ module chv_osc #(
       lfsr_reg <= {{LFSR_W - 1{1'b0}}, 1'b1};
     end else if (seed_load) begin
       lfsr_reg <= (seed == {LFSR_W{1'b0}}) ? {{LFSR_W - 1{1'b0}}, 1'b1} : seed;
-    end else if (os_valid) begin
+    end else if (os_valid && !os_parity) begin
       lfsr_reg <= {lfsr_reg[LFSR_W-2:0], lfsr_feedback};
     end
   end

@@ -235,6 +235,7 @@ module chv_top #(
   wire                          rd_force_en;
   wire [             VAR_W-1:0] force_var;
   wire [      `CHV_PRIOR_W-1:0] force_prior;
+  wire                          os_parity;
   wire                          os_sweep_valid;
   wire                          os_first_row;
   wire                          os_last_row;
@@ -618,7 +619,7 @@ module chv_top #(
       .pa_parity           (pa_parity),
       .pa_last_row         (pa_last_row),
       .os_valid            (os_valid),
-      .os_sweep_valid      (os_sweep_valid),
+      .os_parity           (os_parity),
       .os_first_row        (os_first_row),
       .os_last_row         (os_last_row),
       .rd_snap_cs          (rd_snap_cs),
@@ -663,6 +664,9 @@ module chv_top #(
       .perf_slots          (perf_slots)
   );
 
+  // pass rows stay out of the candidate lists
+  assign os_sweep_valid = os_valid & ~os_parity;
+
   chv_osc #(
       .N_MAX    (N_MAX),
       .M_MAX    (M_MAX),
@@ -679,6 +683,7 @@ module chv_top #(
       .forced_mask   (forced_mask),
       .forced_var    (forced_var),
       .os_valid      (os_sweep_valid),
+      .os_parity     (os_parity),
       .os_first_row  (os_first_row),
       .os_last_row   (os_last_row),
       .os_offer      (os_offer),

@@ -15,6 +15,7 @@ module chv_osc_sva #(
     input logic [SNAPSHOTS*VAR_W-1:0] forced_var,
 
     input logic                   os_valid,
+    input logic                   os_parity,
     input logic                   os_last_row,
     input logic [      LANES-1:0] os_offer,
     input logic [LANES*VAR_W-1:0] os_offer_var,
@@ -109,13 +110,13 @@ module chv_osc_sva #(
       seed
   )));
 
-  lfsr_steps_per_row :
-  assert property (disable iff (!rst_n || !reset_settled) !seed_load && os_valid |=> lfsr == lfsr_step(
+  lfsr_steps_per_sweep_row :
+  assert property (disable iff (!rst_n || !reset_settled) !seed_load && os_valid && !os_parity |=> lfsr == lfsr_step(
       $past(lfsr)
   ));
 
-  lfsr_holds_between_rows :
-  assert property (disable iff (!rst_n || !reset_settled) !seed_load && !os_valid |=> $stable(
+  lfsr_holds_between_sweep_rows :
+  assert property (disable iff (!rst_n || !reset_settled) !seed_load && !(os_valid && !os_parity) |=> $stable(
       lfsr
   ));
 
@@ -179,6 +180,7 @@ bind chv_osc chv_osc_sva #(
     .forced_mask (forced_mask),
     .forced_var  (forced_var),
     .os_valid    (os_valid),
+    .os_parity   (os_parity),
     .os_last_row (os_last_row),
     .os_offer    (os_offer),
     .os_offer_var(os_offer_var),
