@@ -174,10 +174,11 @@ module chv_synd_parity #(
     end
   end
 
+  // touch marks come from the exact parities, which see the previous sweep's final decisions
   reg [CPW-1:0] os_unsat_reg;
 
   always @(posedge clk) begin
-    os_unsat_reg <= fast_parity;
+    os_unsat_reg <= exact_parity;
   end
 
   assign os_check_unsat = os_unsat_reg;

@@ -66,7 +66,7 @@ module chv_vnu #(
   localparam WORD_W = 64;
   localparam GROUP = WORD_W / LANES;
   localparam ROW_BITS = VAR_W - BANK_W;
-  localparam FLAG_W = 4 + DESC_W;
+  localparam FLAG_W = 3 + DESC_W;
   localparam OFFER_W = 1 + COUNT_W;
 
   localparam signed [Q_W-1:0] Q_MSG_MAX = `CHV_MSG_MAX;
@@ -130,6 +130,7 @@ module chv_vnu #(
   wire rd_advance;
   wire wb_write;
   wire os_write;
+  wire os_shift;
 
   assign rd_load = pipe_adv_front & de_valid;
   assign sc_load = pipe_adv_front & rd_valid;
@@ -459,7 +460,6 @@ module chv_vnu #(
       assign pa_lane_flags[lane*FLAG_W+:FLAG_W] = {
         pa_lane_desc_reg[lane*DESC_W+:DESC_W],
         pa_hd_new_reg[lane] ^ pa_prev_hd_reg[lane],
-        pa_late_reg[lane],
         pa_lane_last_reg[lane],
         pa_lane_first_reg[lane]
       };
@@ -488,7 +488,9 @@ module chv_vnu #(
   end
 
   // OS: touch, history and offers
-  assign os_write = os_valid & ~os_parity_reg;
+  // Parity-only rows update the touch bits and offer like sweep rows, but leave the history alone.
+  assign os_write = os_valid;
+  assign os_shift = os_valid & ~os_parity_reg;
 
   generate
     for (index = 0; index < HIST_W; index = index + 1) begin : g_window
@@ -531,12 +533,11 @@ module chv_vnu #(
       wire                  bypass_hd;
       wire                  os_first;
       wire                  os_last;
-      wire                  os_late;
       wire                  os_flip;
       wire    [ DESC_W-1:0] os_desc;
       wire                  os_unsat;
       wire                  touch;
-      wire    [ HIST_W-2:0] history_kept;
+      wire    [ HIST_W-1:0] history;
       wire                  touch_new;
       wire    [ HIST_W-1:0] history_new;
       wire    [ HIST_W-1:0] counted;
@@ -563,13 +564,13 @@ module chv_vnu #(
       assign rd_bank_hazard[bank] = rd_bank_active_reg[bank] & ~rd_bank_restored[bank] &
           rd_bank_pending[bank] & ~rd_bank_bypass[bank];
 
-      // no os bypass: the next reader of a variable reaches os at least two cycles after its writer
-      assign {os_desc, os_flip, os_late, os_last, os_first} =
-          os_bank_flags_reg[bank*FLAG_W+:FLAG_W];
+      // no os bypass: a row's touch and history writes land before the next row reaches os, and
+      // pass rows, which do not stall, are still one row per cycle
+      assign {os_desc, os_flip, os_last, os_first} = os_bank_flags_reg[bank*FLAG_W+:FLAG_W];
       assign os_unsat = os_check_unsat[os_desc];
-      assign touch_new = (touch & ~os_first) | os_unsat | os_late;
-      assign history_new = {history_kept, os_flip};
-      assign counted = history_new & window_mask;
+      assign touch_new = (touch & ~os_first) | os_unsat;
+      assign history_new = {history[HIST_W-2:0], os_flip};
+      assign counted = history & window_mask;
 
       always @* begin
         count = {COUNT_W{1'b0}};
@@ -602,10 +603,10 @@ module chv_vnu #(
           .wb_last       (wb_last),
           .os_row        (os_row),
           .os_touch      (touch),
-          .os_history    (history_kept),
+          .os_history    (history),
           .os_en         (os_write & os_bank_active_reg[bank]),
           .os_touch_new  (touch_new),
-          .os_history_en (os_last),
+          .os_history_en (os_shift & os_last),
           .os_history_new(history_new),
           .copy_last     (copy_last),
           .copy_best_post(copy_best_post),

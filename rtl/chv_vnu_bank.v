@@ -26,7 +26,7 @@ module chv_vnu_bank #(
 
     input  [    ROW_W-1:0] os_row,
     output                 os_touch,
-    output [`CHV_HIST-2:0] os_history,
+    output [`CHV_HIST-1:0] os_history,
     input                  os_en,
     input                  os_touch_new,
     input                  os_history_en,
@@ -67,7 +67,7 @@ module chv_vnu_bank #(
   assign rd_hd = hd_reg[rd_row];
   assign rd_pending = pending_reg[rd_row];
   assign os_touch = touch_reg[os_row];
-  assign os_history = history_reg[os_row][HIST_W-2:0];
+  assign os_history = history_reg[os_row];
 
   // signs kept as a vector for the copies
   always @(posedge clk) begin
