@@ -25,9 +25,12 @@ module chv_bt_search_formal #(
     input logic [          SNAP_W-1:0] save_level,
     input logic [        `CHV_K_W-1:0] save_count,
     input logic [`CHV_K_MAX*VAR_W-1:0] save_var,
-    input logic                        saves_done
+    input logic                        saves_done,
+
+    input logic launch
 );
 
+  logic                       trial_ready;
   logic                       trial_go;
   logic [          VAR_W-1:0] trial_var;
   logic [         SNAP_W-1:0] level;
@@ -58,6 +61,8 @@ module chv_bt_search_formal #(
       .save_count  (save_count),
       .save_var    (save_var),
       .saves_done  (saves_done),
+      .trial_ready (trial_ready),
+      .launch      (launch),
       .trial_go    (trial_go),
       .trial_var   (trial_var),
       .level       (level),
@@ -137,7 +142,8 @@ module chv_bt_search_formal #(
   logic                     over_seen;
   logic                     deciding;
 
-  assign deciding = (dut.state_reg == S_POP) & ~stop;
+  // cycles in which the controller pops, not those in which a candidate waits for its launch
+  assign deciding = (dut.state_reg == S_POP) & ~stop & ~trial_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n || job_start) begin
@@ -164,6 +170,31 @@ module chv_bt_search_formal #(
 
   assign checking  = !first_cycle && rst_n && !job_start;
   assign top_level = `CHV_DEPTH_W'(dut.top_reg);
+
+  // launch handshake
+  // the run controller saves lists only before the search leaves S_WAIT, never while a
+  // candidate waits for its launch
+  no_save_while_ready :
+  assume property (@(posedge clk) !trial_ready || !save_en);
+
+  logic                     prev_ready;
+  logic                     prev_go;
+  logic [       SNAP_W-1:0] prev_level;
+  logic                     prev_checking = 1'b0;
+
+  always_ff @(posedge clk) begin
+    prev_checking <= checking;
+    prev_ready <= trial_ready;
+    prev_go <= trial_go;
+    prev_level <= level;
+  end
+
+  go_needs_launch :
+  assert property (@(posedge clk) !checking || !trial_go || (launch && trial_ready));
+
+  ready_held_until_launch :
+  assert property (@(posedge clk) !checking || !prev_checking || !prev_ready || prev_go || stop ||
+      (trial_ready && level == prev_level));
 
   // budget
   trials_match_starts :
@@ -216,6 +247,9 @@ module chv_bt_search_formal #(
 
   levels_exhausted_cover :
   cover property (@(posedge clk) checking && search_over && go_count < budget && go_count > 1);
+
+  launch_wait_cover :
+  cover property (@(posedge clk) checking && prev_checking && prev_ready && !prev_go && trial_go);
 
   second_level_cover :
   cover property (@(posedge clk) checking && trial_go && level == SNAPSHOTS - 1);

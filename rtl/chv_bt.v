@@ -131,10 +131,8 @@ module chv_bt #(
   localparam PERF_CYCLES_W = $clog2(2 * W_MAX + 2);
   localparam PERF_SLOTS_W = $clog2(LANES * W_MAX + 1);
   localparam INIT_W = BROW_W + 1;
-  localparam MIN_W = `CHV_U_W + 1;
+  localparam SLOT_W = $clog2(SNAPSHOTS + 2);
   localparam PRIOR_W = `CHV_PRIOR_W;
-  localparam SAVES = 4;
-  localparam SAVES_W = $clog2(SAVES + 1);
   localparam [PRIOR_W-1:0] PRIOR_LOW = {1'b1, {(PRIOR_W - 1) {1'b0}}};
   localparam [PRIOR_W-1:0] PRIOR_MIN = {1'b1, {(PRIOR_W - 2) {1'b0}}, 1'b1};
 
@@ -169,34 +167,20 @@ module chv_bt #(
   // sweep bookkeeping
   reg  [  `CHV_ITER_W-1:0] iter_reg;
   reg  [`CHV_SWEEPS_W-1:0] sweeps_reg;
-  reg  [        MIN_W-1:0] min_u_reg;
-  reg                      last_late_reg;
   reg                      pass_reg;
   reg                      abort_pending_reg;
   reg                      release_reg;
 
-  // current run, plain BP or one trial
+  // current phase, plain BP or one trial
   reg                      run_plain_reg;
   reg  [  `CHV_ITER_W-1:0] run_sweep_reg;
   reg  [  `CHV_ITER_W-1:0] run_limit_reg;
-  reg                      run_restore_reg;
   reg                      run_force_reg;
   reg  [       SNAP_W-1:0] run_level_reg;
-  reg  [       SNAP_W-1:0] save_level_reg;
-  reg                      save_room_reg;
-  reg  [        MIN_W-1:0] trial_min_reg;
-  reg                      trial_best_reg;
-  reg                      base_last_reg;
+  reg  [       SNAP_W-1:0] build_level_reg;
+  reg                      capture_on_reg;
   reg  [        VAR_W-1:0] cand_reg;
   reg  [      PRIOR_W-1:0] force_prior_reg;
-
-  // capture of the sweep after a base sweep
-  reg                      capture_reg;
-  reg  [       SNAP_W-1:0] capture_slot_reg;
-
-  // list saves owed, one entry per decided sweep, oldest in bit 0
-  reg  [        SAVES-1:0] save_bits_reg;
-  reg  [      SAVES_W-1:0] save_count_reg;
 
   // result
   reg  [`CHV_STATUS_W-1:0] res_status_reg;
@@ -208,6 +192,7 @@ module chv_bt #(
   // job start
   wire                     head_ready;
   wire                     start_decode;
+  wire                     start_search;
   wire [   `CHV_ERR_W-1:0] start_err;
 
   assign head_ready = (jobq_head_err != `CHV_ERR_NONE) | jobq_head_aborted |
@@ -215,6 +200,8 @@ module chv_bt #(
   assign job_start = (state_reg == ST_IDLE) & jobq_valid & head_ready;
   assign start_err = (jobq_head_err != `CHV_ERR_NONE) ? jobq_head_err : head_synd_err;
   assign start_decode = (start_err == `CHV_ERR_NONE) & ~jobq_head_aborted;
+  assign start_search = (jobq_head_depth != {`CHV_DEPTH_W{1'b0}}) &
+      (jobq_head_k != {`CHV_K_W{1'b0}}) & (jobq_head_budget != {`CHV_BUDGET_W{1'b0}});
 
   // initialization and the prior read of a forced candidate
   wire [INIT_W-1:0] init_rows;
@@ -232,100 +219,115 @@ module chv_bt #(
   assign init_wr_row = init_wr_row_reg;
   assign abort_now = abort_pending_reg | abort_run;
 
-  // sweep decision
+  // boundary decisions
   wire                   running;
   wire                   searching;
+  wire                   launching;
+  wire                   summary;
   wire                   sweep_sum;
   wire                   pass_sum;
-  wire                   unsat_zero;
-  wire                   exact_zero;
-  wire                   late_seen;
-  wire [      MIN_W-1:0] sweep_u;
-  wire                   job_first_sweep;
+  wire                   evaluates;
   wire                   last_sweep;
   wire                   exact_hit;
   wire                   fast_hit;
-  wire                   new_min;
-  wire                   new_trial_min;
-  wire                   base_sweep;
-  wire                   capture_now;
-  wire                   sweep_success;
-  wire                   sweep_end;
-  wire                   run_over;
+  wire                   success;
+  wire                   decided;
+  wire [   `CHV_U_W-1:0] best_u;
+  wire                   trial_best;
+  wire [   `CHV_U_W-1:0] trial_best_u;
+  wire                   decide_go;
+  wire                   pass_start;
+  wire                   phase_over;
   wire                   plain_over;
   wire                   search_begin;
   wire                   trial_end;
-  wire                   pass_success;
-  wire                   decide_go;
-  wire                   pass_start;
+  wire                   launch;
   wire                   job_end;
-  wire                   job_success;
-  wire [      MIN_W-1:0] min_u_next;
-  wire [      MIN_W-1:0] trial_min_next;
   wire [`CHV_ITER_W-1:0] end_iters;
 
   // search controller
+  wire                   trial_ready;
   wire                   trial_go;
   wire [      VAR_W-1:0] trial_var;
   wire [     SNAP_W-1:0] search_level;
   wire [   `CHV_U_W-1:0] search_level_u;
   wire                   search_over;
-  wire                   search_pass;
   wire                   saves_done;
-  wire                   base_kept;
   wire                   save_en;
 
   assign running = (state_reg == ST_RUN);
   assign searching = (state_reg == ST_SEARCH);
-  assign sweep_sum = running & sum_valid & ~pass_reg;
-  assign pass_sum = running & sum_valid & pass_reg;
-  assign unsat_zero = (sum_unsat == {`CHV_U_W{1'b0}}) & (sum_late == {`CHV_U_W{1'b0}});
-  assign exact_zero = (sum_exact == {`CHV_U_W{1'b0}});
-  assign late_seen = (sum_late != {`CHV_U_W{1'b0}});
-  assign sweep_u = {1'b0, sum_unsat} + {1'b0, sum_late};
-  assign job_first_sweep = run_plain_reg & (iter_reg == {`CHV_ITER_W{1'b0}});
+  assign launching = (state_reg == ST_PRIOR) | (state_reg == ST_LAUNCH);
+  assign summary = running & sum_valid;
+  assign sweep_sum = summary & ~pass_reg;
+  assign pass_sum = summary & pass_reg;
+  assign evaluates = pass_reg | (run_sweep_reg != {`CHV_ITER_W{1'b0}});
   assign last_sweep = (run_sweep_reg + 1'b1 == run_limit_reg);
+  assign success = exact_hit | fast_hit;
 
-  assign exact_hit = ~job_first_sweep & exact_zero;
-  assign fast_hit = ~exact_hit & unsat_zero;
-  assign sweep_success = exact_hit | fast_hit;
-  assign new_min = ~sweep_success & (sweep_u < min_u_reg);
-  assign new_trial_min = ~sweep_success & ~run_plain_reg & (sweep_u < trial_min_reg);
-  assign base_sweep = search_on_reg & (run_plain_reg ? new_min : (new_trial_min & save_room_reg));
-  assign sweep_end = sweep_success | abort_now | last_sweep;
-  assign pass_success = exact_zero;
+  assign decide_go = sweep_sum & ~success & ~abort_now & ~last_sweep;
+  assign pass_start = sweep_sum & ~success & ~abort_now & last_sweep;
+  assign phase_over = pass_sum & ~success & ~abort_now;
+  assign plain_over = phase_over & run_plain_reg & ~search_on_reg;
+  assign search_begin = phase_over & run_plain_reg & search_on_reg;
+  assign trial_end = phase_over & ~run_plain_reg;
+  assign launch = trial_go;
 
-  assign decide_go = sweep_sum & ~sweep_end;
-
-  // The working state is still the base of the level pushed by the last run when that
-  // run ended on its base sweep. It is kept only if the trial runs at that level, because
-  // a pushed level with no candidates is popped and the trial then runs at a lower level.
-  assign base_kept = base_last_reg & (search_level == save_level_reg);
-  assign capture_now = base_sweep & decide_go;
-  assign run_over = sweep_sum & ~sweep_success & ~abort_now & last_sweep;
-  assign plain_over = run_over & run_plain_reg & ~search_on_reg;
-  assign search_begin = run_over & run_plain_reg & search_on_reg;
-  assign trial_end = run_over & ~run_plain_reg;
-  assign search_pass = searching & search_over & last_late_reg;
-  assign pass_start = (plain_over & late_seen) | search_pass;
-
-  assign job_end = (sweep_sum & (sweep_success | abort_now)) | (plain_over & ~late_seen) |
-      pass_sum | (searching & (abort_now | (search_over & ~last_late_reg)));
-  assign job_success = (sweep_sum & sweep_success) | (pass_sum & pass_success);
-  assign min_u_next = (sweep_sum & new_min) ? sweep_u : min_u_reg;
-  assign trial_min_next = new_trial_min ? sweep_u : trial_min_reg;
+  assign job_end = (summary & (success | abort_now)) | plain_over |
+      (searching & (abort_now | search_over)) | (launching & abort_now);
   assign end_iters = (sweep_sum & run_plain_reg & ~exact_hit) ? iter_reg + 1'b1 : iter_reg;
 
   assign copy_last = sweep_sum;
-  assign copy_best_post = sweep_sum & (fast_hit | new_min);
-  assign copy_best_last = (sweep_sum & exact_hit) | (pass_sum & pass_success);
+
+  // snapshots
+  wire              snap_read;
+  wire              snap_write;
+  wire [SLOT_W-1:0] restore_slot;
+  wire [SLOT_W-1:0] capture_slot;
+  wire              is_restore;
+
+  chv_bt_decide #(
+      .SNAPSHOTS(SNAPSHOTS),
+      .SNAP_W   (SNAP_W),
+      .SLOT_W   (SLOT_W)
+  ) u_decide (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .job_start     (job_start),
+      .summary       (summary),
+      .pass          (pass_reg),
+      .evaluates     (evaluates),
+      .phase_plain   (run_plain_reg),
+      .capture_on    (capture_on_reg),
+      .sum_unsat     (sum_unsat),
+      .sum_late      (sum_late),
+      .sum_exact     (sum_exact),
+      .trial_launch  (launch),
+      .launch_u      (search_level_u),
+      .exact_hit     (exact_hit),
+      .fast_hit      (fast_hit),
+      .decided       (decided),
+      .best_u        (best_u),
+      .trial_best    (trial_best),
+      .trial_best_u  (trial_best_u),
+      .copy_best_post(copy_best_post),
+      .copy_best_last(copy_best_last),
+      .build_level   (build_level_reg),
+      .restore_level (run_level_reg),
+      .restore_slot  (restore_slot),
+      .wb_advance    (wb_valid & pipe_adv_back),
+      .capture_write (snap_write),
+      .capture_slot  (capture_slot),
+      .list_valid    (list_valid),
+      .save_en       (save_en),
+      .saves_done    (saves_done)
+  );
 
   // row pipeline
   wire sweep_start;
   wire drop;
-  wire is_restore;
 
-  assign sweep_start = init_last | (state_reg == ST_LAUNCH);
+  assign sweep_start = init_last | launch;
   assign drop = job_end | ((state_reg == ST_INIT) & abort_run);
 
   chv_bt_pipe #(
@@ -341,7 +343,7 @@ module chv_bt #(
       .sweep_start   (sweep_start),
       .sweep_limit   (run_limit_reg),
       .run_zero_r    (run_plain_reg),
-      .run_restore   (run_restore_reg),
+      .run_restore   (~run_plain_reg),
       .run_force     (run_force_reg),
       .pass_start    (pass_start),
       .decide_go     (decide_go),
@@ -378,30 +380,19 @@ module chv_bt #(
       .perf_slots    (perf_slots)
   );
 
-  // snapshots
-  // The first row of the sweep after a base sweep is written in the decision cycle itself, so its
-  // capture enable and slot come from the decision rather than from the registers.
-  wire              snap_read;
-  wire              snap_write;
-  wire              capture_active;
-  wire [SNAP_W-1:0] capture_slot;
-
-  assign capture_active = sweep_sum ? capture_now : capture_reg;
-  assign capture_slot = sweep_sum ? save_level_reg : capture_slot_reg;
   assign snap_read = is_restore & pipe_adv_front;
-  assign snap_write = wb_valid & pipe_adv_back & ~wb_parity & capture_active;
 
   chv_bt_snap #(
-      .LANES    (LANES),
-      .SNAPSHOTS(SNAPSHOTS),
-      .W_MAX    (W_MAX),
-      .SNAP_W   (SNAP_W),
-      .ROW_W    (ROW_W),
-      .CS_ROW_W (CS_ROW_W)
+      .LANES   (LANES),
+      .SLOTS   (SNAPSHOTS + 2),
+      .W_MAX   (W_MAX),
+      .SLOT_W  (SLOT_W),
+      .ROW_W   (ROW_W),
+      .CS_ROW_W(CS_ROW_W)
   ) u_snap (
       .clk       (clk),
       .read_en   (snap_read),
-      .read_slot (run_level_reg),
+      .read_slot (restore_slot),
       .read_row  (is_row),
       .load      (pipe_adv_front),
       .snap_cs   (rd_snap_cs),
@@ -412,26 +403,6 @@ module chv_bt #(
       .write_cs  (wb_cs_old),
       .write_post(wb_post_old)
   );
-
-  // list saves
-  assign save_en = list_valid & (save_count_reg != {SAVES_W{1'b0}}) & save_bits_reg[0];
-  assign saves_done = (save_count_reg == {SAVES_W{1'b0}});
-
-  always @(posedge clk) begin
-    if (!rst_n || job_start) begin
-      save_bits_reg  <= {SAVES{1'b0}};
-      save_count_reg <= {SAVES_W{1'b0}};
-    end else begin
-      if (list_valid && !saves_done) begin
-        save_bits_reg  <= (save_bits_reg >> 1) |
-            ({{(SAVES - 1) {1'b0}}, base_sweep & sweep_sum} << (save_count_reg - 1'b1));
-        save_count_reg <= save_count_reg - 1'b1 + {{(SAVES_W - 1) {1'b0}}, sweep_sum};
-      end else if (sweep_sum) begin
-        save_bits_reg  <= save_bits_reg | ({{(SAVES - 1) {1'b0}}, base_sweep} << save_count_reg);
-        save_count_reg <= save_count_reg + 1'b1;
-      end
-    end
-  end
 
   // level stack and trial controller
   chv_bt_search #(
@@ -446,15 +417,17 @@ module chv_bt #(
       .budget      (budget_reg),
       .stop        (abort_now),
       .search_begin(search_begin),
-      .begin_u     (min_u_next[`CHV_U_W-1:0]),
+      .begin_u     (best_u),
       .trial_end   (trial_end),
-      .trial_best  (trial_best_reg | new_trial_min),
-      .trial_best_u(trial_min_next[`CHV_U_W-1:0]),
+      .trial_best  (trial_best),
+      .trial_best_u(trial_best_u),
       .save_en     (save_en),
-      .save_level  (save_level_reg),
+      .save_level  (build_level_reg),
       .save_count  (list_count),
       .save_var    (list_var),
       .saves_done  (saves_done),
+      .trial_ready (trial_ready),
+      .launch      (state_reg == ST_LAUNCH),
       .trial_go    (trial_go),
       .trial_var   (trial_var),
       .level       (search_level),
@@ -473,22 +446,15 @@ module chv_bt #(
       init_wr_en_reg <= 1'b0;
       iter_reg <= {`CHV_ITER_W{1'b0}};
       sweeps_reg <= {`CHV_SWEEPS_W{1'b0}};
-      min_u_reg <= {MIN_W{1'b1}};
-      last_late_reg <= 1'b0;
       pass_reg <= 1'b0;
       abort_pending_reg <= 1'b0;
       release_reg <= 1'b0;
       run_plain_reg <= 1'b1;
       run_sweep_reg <= {`CHV_ITER_W{1'b0}};
-      run_restore_reg <= 1'b0;
       run_force_reg <= 1'b0;
       run_level_reg <= {SNAP_W{1'b0}};
-      save_level_reg <= {SNAP_W{1'b0}};
-      save_room_reg <= 1'b0;
-      trial_best_reg <= 1'b0;
-      base_last_reg <= 1'b0;
-      capture_reg <= 1'b0;
-      capture_slot_reg <= {SNAP_W{1'b0}};
+      build_level_reg <= {SNAP_W{1'b0}};
+      capture_on_reg <= 1'b0;
       res_status_reg <= `CHV_ST_SUCCESS;
       res_corr_reg <= 1'b0;
       res_err_reg <= `CHV_ERR_NONE;
@@ -498,27 +464,22 @@ module chv_bt #(
       init_wr_en_reg <= init_read;
       release_reg <= 1'b0;
 
-      if (abort_run && (running || searching || state_reg == ST_PRIOR || state_reg == ST_LAUNCH)) begin
+      if (abort_run && (running || searching || launching)) begin
         abort_pending_reg <= 1'b1;
       end
 
       if (sweep_sum) begin
         sweeps_reg <= sweeps_reg + 1'b1;
-        min_u_reg <= min_u_next;
-        last_late_reg <= late_seen;
         run_sweep_reg <= run_sweep_reg + 1'b1;
-        capture_reg <= capture_now;
-        capture_slot_reg <= save_level_reg;
         if (run_plain_reg) begin
           iter_reg <= iter_reg + 1'b1;
         end
-        trial_min_reg <= trial_min_next;
-        if (new_trial_min) begin
-          trial_best_reg <= 1'b1;
-        end
-        if (base_sweep) begin
-          base_last_reg <= last_sweep;
-        end
+      end
+
+      if (pass_start) begin
+        pass_reg <= 1'b1;
+      end else if (pass_sum) begin
+        pass_reg <= 1'b0;
       end
 
       case (state_reg)
@@ -527,21 +488,14 @@ module chv_bt #(
             init_row_reg <= {INIT_W{1'b0}};
             iter_reg <= {`CHV_ITER_W{1'b0}};
             sweeps_reg <= {`CHV_SWEEPS_W{1'b0}};
-            min_u_reg <= {MIN_W{1'b1}};
-            last_late_reg <= 1'b0;
             pass_reg <= 1'b0;
             abort_pending_reg <= 1'b0;
             run_plain_reg <= 1'b1;
             run_sweep_reg <= {`CHV_ITER_W{1'b0}};
-            run_restore_reg <= 1'b0;
             run_force_reg <= 1'b0;
             run_level_reg <= {SNAP_W{1'b0}};
-            save_level_reg <= {SNAP_W{1'b0}};
-            save_room_reg <= 1'b1;
-            trial_best_reg <= 1'b0;
-            base_last_reg <= 1'b0;
-            capture_reg <= 1'b0;
-            capture_slot_reg <= {SNAP_W{1'b0}};
+            build_level_reg <= {SNAP_W{1'b0}};
+            capture_on_reg <= start_search;
             res_corr_reg <= 1'b0;
             res_err_reg <= start_err;
             res_iters_reg <= {`CHV_ITER_W{1'b0}};
@@ -571,36 +525,35 @@ module chv_bt #(
           end
         end
 
-        ST_RUN, ST_SEARCH: begin
-          if (pass_start) begin
-            pass_reg  <= 1'b1;
-            state_reg <= ST_RUN;
-          end
+        ST_RUN, ST_SEARCH, ST_PRIOR, ST_LAUNCH: begin
           if (job_end) begin
             state_reg <= ST_RESULT;
             release_reg <= 1'b1;
-            res_corr_reg <= 1'b1;
             res_iters_reg <= end_iters;
-            if (job_success) begin
+            if (summary && success) begin
               res_status_reg <= `CHV_ST_SUCCESS;
+              res_corr_reg <= 1'b1;
               res_best_u_reg <= {`CHV_U_W{1'b0}};
+            end else if (abort_now) begin
+              // no correction before the first decided sweep, the best array still holds the
+              // previous job's result
+              res_status_reg <= `CHV_ST_ABORTED;
+              res_corr_reg <= decided;
+              res_best_u_reg <= decided ? best_u : {`CHV_U_W{1'b0}};
             end else begin
-              res_status_reg <= abort_now ? `CHV_ST_ABORTED : `CHV_ST_INVALID;
-              res_best_u_reg <= min_u_next[`CHV_U_W-1:0];
+              res_status_reg <= `CHV_ST_INVALID;
+              res_corr_reg <= 1'b1;
+              res_best_u_reg <= best_u;
             end
           end else if (search_begin || trial_end) begin
             state_reg <= ST_SEARCH;
-          end else if (searching && trial_go) begin
+          end else if (searching && trial_ready) begin
             state_reg <= ST_PRIOR;
+          end else if (state_reg == ST_PRIOR) begin
+            state_reg <= ST_LAUNCH;
+          end else if (launch) begin
+            state_reg <= ST_RUN;
           end
-        end
-
-        ST_PRIOR: begin
-          state_reg <= ST_LAUNCH;
-        end
-
-        ST_LAUNCH: begin
-          state_reg <= ST_RUN;
         end
 
         ST_RESULT: begin
@@ -618,20 +571,14 @@ module chv_bt #(
         default: state_reg <= ST_IDLE;
       endcase
 
-      // trial launch
-      if (searching && trial_go && !job_end) begin
+      // trial start, the restore reads the level's slot and nothing is captured until sweep 2
+      if (launch) begin
         run_plain_reg <= 1'b0;
         run_sweep_reg <= {`CHV_ITER_W{1'b0}};
-        run_restore_reg <= ~base_kept;
         run_force_reg <= 1'b1;
         run_level_reg <= search_level;
-        save_level_reg <= search_level + 1'b1;
-        save_room_reg <= ({{(`CHV_DEPTH_W - SNAP_W) {1'b0}}, search_level} + 1'b1 < depth_reg);
-        trial_min_reg <= {1'b0, search_level_u};
-        trial_best_reg <= 1'b0;
-        base_last_reg <= 1'b0;
-        capture_reg <= base_kept;
-        capture_slot_reg <= search_level;
+        build_level_reg <= search_level + 1'b1;
+        capture_on_reg <= ({{(`CHV_DEPTH_W - SNAP_W) {1'b0}}, search_level} + 1'b1 < depth_reg);
       end
     end
   end
@@ -644,19 +591,18 @@ module chv_bt #(
       depth_reg <= jobq_head_depth;
       k_reg <= jobq_head_k;
       budget_reg <= jobq_head_budget;
-      search_on_reg <= (jobq_head_depth != {`CHV_DEPTH_W{1'b0}}) &
-          (jobq_head_k != {`CHV_K_W{1'b0}}) & (jobq_head_budget != {`CHV_BUDGET_W{1'b0}});
+      search_on_reg <= start_search;
       norm_reg <= jobq_head_norm;
       window_reg <= jobq_head_window;
       prior_buf_reg <= jobq_head_prior_buf;
       synd_buf_reg <= head_synd_buf;
       run_limit_reg <= jobq_head_max_iter;
     end
-    if (searching && trial_go) begin
-      run_limit_reg <= trial_iter_reg;
+    if (searching && trial_ready) begin
       cand_reg <= trial_var;
     end
-    if (state_reg == ST_LAUNCH) begin
+    if (launch) begin
+      run_limit_reg <= trial_iter_reg;
       force_prior_reg <= prior_lane(prior_rd_data, cand_reg[BANK_W-1:0]);
     end
     init_wr_row_reg <= prior_rd_row;

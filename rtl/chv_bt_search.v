@@ -29,6 +29,8 @@ module chv_bt_search #(
     input wire                        saves_done,
 
     // trial launch
+    output wire                     trial_ready,
+    input  wire                     launch,
     output wire                     trial_go,
     output wire [        VAR_W-1:0] trial_var,
     output wire [       SNAP_W-1:0] level,
@@ -82,7 +84,10 @@ module chv_bt_search #(
   assign spent = (trials_reg >= budget);
   assign candidate = level_list_reg[top_reg][next[K_W-2:0]*VAR_W+:VAR_W];
 
-  assign trial_go = (state_reg == S_POP) & ~stop & ~exhausted & ~spent;
+  // The candidate waits in S_POP until the run controller has read its prior, so an abort in
+  // between ends the search before the trial is counted.
+  assign trial_ready = (state_reg == S_POP) & ~stop & ~exhausted & ~spent;
+  assign trial_go = trial_ready & launch;
   assign search_over = (state_reg == S_POP) & ~stop & ((exhausted & at_bottom) | (~exhausted & spent));
 
   // controller
@@ -132,7 +137,7 @@ module chv_bt_search #(
             trials_reg <= trials_reg + 1'b1;
             trialing_reg <= 1'b1;
             state_reg <= S_RUN;
-          end else if (!stop) begin
+          end else if (!stop && exhausted) begin
             top_reg <= top_reg - 1'b1;
           end
         end

@@ -2,9 +2,9 @@
 
 module chv_bt_snap #(
     parameter LANES     = `CHV_LANES,
-    parameter SNAPSHOTS = `CHV_SNAPSHOTS,
+    parameter SLOTS     = `CHV_SNAPSHOTS + 2,
     parameter W_MAX     = `CHV_W_MAX,
-    parameter SNAP_W    = 2,
+    parameter SLOT_W    = 3,
     parameter ROW_W     = 9,
     parameter CS_ROW_W  = 288
 ) (
@@ -12,7 +12,7 @@ module chv_bt_snap #(
 
     // restore read in IS, registered into RD
     input  wire                         read_en,
-    input  wire [           SNAP_W-1:0] read_slot,
+    input  wire [           SLOT_W-1:0] read_slot,
     input  wire [            ROW_W-1:0] read_row,
     input  wire                         load,
     output wire [         CS_ROW_W-1:0] snap_cs,
@@ -20,7 +20,7 @@ module chv_bt_snap #(
 
     // capture write in WB
     input wire                         write_en,
-    input wire [           SNAP_W-1:0] write_slot,
+    input wire [           SLOT_W-1:0] write_slot,
     input wire [            ROW_W-1:0] write_row,
     input wire [         CS_ROW_W-1:0] write_cs,
     input wire [LANES*`CHV_POST_W-1:0] write_post
@@ -28,7 +28,7 @@ module chv_bt_snap #(
 
   localparam POST_ROW_W = LANES * `CHV_POST_W;
   localparam DATA_W = CS_ROW_W + POST_ROW_W;
-  localparam DEPTH = SNAPSHOTS * W_MAX;
+  localparam DEPTH = SLOTS * W_MAX;
   localparam ADDR_W = $clog2(DEPTH);
   localparam [ADDR_W-1:0] SLOT_ROWS = W_MAX;
 
@@ -45,11 +45,11 @@ module chv_bt_snap #(
   always @* begin
     read_base  = {ADDR_W{1'b0}};
     write_base = {ADDR_W{1'b0}};
-    for (slot = 1; slot < SNAPSHOTS; slot = slot + 1) begin
-      if (read_slot == slot[SNAP_W-1:0]) begin
+    for (slot = 1; slot < SLOTS; slot = slot + 1) begin
+      if (read_slot == slot[SLOT_W-1:0]) begin
         read_base = slot_start(slot);
       end
-      if (write_slot == slot[SNAP_W-1:0]) begin
+      if (write_slot == slot[SLOT_W-1:0]) begin
         write_base = slot_start(slot);
       end
     end

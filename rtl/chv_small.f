@@ -19,5 +19,6 @@ rtl/chv_synd.v
 rtl/chv_bt_pipe.v
 rtl/chv_bt_snap.v
 rtl/chv_bt_search.v
+rtl/chv_bt_decide.v
 rtl/chv_bt.v
 rtl/chv_top.v

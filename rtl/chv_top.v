@@ -236,7 +236,6 @@ module chv_top #(
   wire [             VAR_W-1:0] force_var;
   wire [      `CHV_PRIOR_W-1:0] force_prior;
   wire                          os_parity;
-  wire                          os_sweep_valid;
   wire                          os_first_row;
   wire                          os_last_row;
   wire                          seed_load;
@@ -664,9 +663,6 @@ module chv_top #(
       .perf_slots          (perf_slots)
   );
 
-  // pass rows stay out of the candidate lists
-  assign os_sweep_valid = os_valid & ~os_parity;
-
   chv_osc #(
       .N_MAX    (N_MAX),
       .M_MAX    (M_MAX),
@@ -682,7 +678,7 @@ module chv_top #(
       .job_k         (job_k),
       .forced_mask   (forced_mask),
       .forced_var    (forced_var),
-      .os_valid      (os_sweep_valid),
+      .os_valid      (os_valid),
       .os_parity     (os_parity),
       .os_first_row  (os_first_row),
       .os_last_row   (os_last_row),

@@ -8,6 +8,7 @@ module chv_bt_sva #(
     parameter PERF_SLOTS_W  = 15,
     parameter SNAPSHOTS     = 4,
     parameter SNAP_W        = 2,
+    parameter SLOT_W        = 3,
     parameter SNAP_DATA_W   = 800
 ) (
     input                     clk,
@@ -65,14 +66,14 @@ module chv_bt_sva #(
     input                     rd_restore,
     input [  SNAP_DATA_W-1:0] snap_rdata,
     input [  SNAP_DATA_W-1:0] rd_snap,
-    input                     capture_active,
-    input [       SNAP_W-1:0] read_slot,
-    input [       SNAP_W-1:0] write_slot,
     input                     capture_reg,
+    input [       SNAP_W-1:0] read_level,
+    input [       SLOT_W-1:0] read_slot,
+    input [       SLOT_W-1:0] write_slot,
+    input [(SNAPSHOTS+2)*SLOT_W-1:0] slot_map,
+    input                     map_swap,
+    input                     summary,
     input                     restore_sweep,
-    input                     working_capture,
-    input                     launch,
-    input                     level_first,
     input [              2:0] depth,
     input [             15:0] budget,
     input [             15:0] trials,
@@ -279,13 +280,77 @@ module chv_bt_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) first_issue |-> run_sweeps_issued < run_limit);
 
   // snapshots
-  restore_slot_in_range :
+  localparam SLOTS = SNAPSHOTS + 2;
+
+  function automatic bit map_is_permutation(input logic [SLOTS*SLOT_W-1:0] map);
+    bit [SLOTS-1:0] seen;
+    seen = '0;
+    for (int index = 0; index < SLOTS; index++) begin
+      int slot;
+      slot = map[index*SLOT_W+:SLOT_W];
+      if (slot >= SLOTS || seen[slot]) return 1'b0;
+      seen[slot] = 1'b1;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit slot_is_level(input logic [SLOTS*SLOT_W-1:0] map, input int slot);
+    for (int level = 0; level < SNAPSHOTS; level++) begin
+      if (map[level*SLOT_W+:SLOT_W] == slot) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Each physical slot records the summary that decides the sweep it holds. Writes between two
+  // summaries belong to the sweep decided at the next one, writes in a summary cycle to the one
+  // after.
+  int unsigned summaries_seen;
+  int unsigned slot_decider[SLOTS];
+  bit [SLOTS-1:0] slot_undecided;
+  wire [31:0] write_decider = summaries_seen + 1 + (summary ? 1 : 0);
+  wire write_hits_undecided = slot_undecided[write_slot] && slot_decider[write_slot] != write_decider;
+
+  always @(posedge clk) begin
+    if (!rst_n || job_start) begin
+      summaries_seen <= 0;
+      slot_undecided <= '0;
+    end else begin
+      if (summary) begin
+        summaries_seen <= summaries_seen + 1;
+        for (int slot = 0; slot < SLOTS; slot++) begin
+          if (slot_decider[slot] == summaries_seen + 1) slot_undecided[slot] <= 1'b0;
+        end
+      end
+      if (snap_write) begin
+        slot_decider[write_slot]   <= write_decider;
+        slot_undecided[write_slot] <= 1'b1;
+      end
+    end
+  end
+
+  slot_map_is_permutation :
+  assert property (@(posedge clk) disable iff (!rst_n) map_is_permutation(slot_map));
+
+  map_changes_only_by_swap :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled)
+      !$past(map_swap) |-> $stable(slot_map));
+
+  capture_never_writes_a_level :
+  assert property (@(posedge clk) disable iff (!rst_n) snap_write |-> !slot_is_level(slot_map, write_slot));
+
+  capture_never_becomes_a_level :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled)
+      snap_write |=> !slot_is_level(slot_map, $past(write_slot)));
+
+  capture_never_writes_undecided :
+  assert property (@(posedge clk) disable iff (!rst_n) snap_write |-> !write_hits_undecided);
+
+  restore_slot_of_level :
   assert property (@(posedge clk) disable iff (!rst_n)
-      snap_read |-> read_slot < SNAPSHOTS && read_slot < depth);
+      snap_read |-> read_level < depth && read_slot == slot_map[read_level*SLOT_W+:SLOT_W]);
 
   capture_slot_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      snap_write |-> write_slot < SNAPSHOTS && write_slot < depth);
+  assert property (@(posedge clk) disable iff (!rst_n) snap_write |-> write_slot < SLOTS);
 
   one_port_access :
   assert property (@(posedge clk) disable iff (!rst_n) !(snap_read && snap_write));
@@ -294,7 +359,7 @@ module chv_bt_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) snap_write && !sum_valid |-> !restore_sweep);
 
   no_restore_while_capturing :
-  assert property (@(posedge clk) disable iff (!rst_n) snap_read |-> !capture_reg && !capture_active);
+  assert property (@(posedge clk) disable iff (!rst_n) snap_read |-> !capture_reg);
 
   // restore read in IS, data registered at the end of DE
   restore_on_drained_pipe :
@@ -303,11 +368,6 @@ module chv_bt_sva #(
 
   no_capture_behind_restore :
   assert property (@(posedge clk) disable iff (!rst_n) de_restore || rd_restore |-> !snap_write);
-
-  // a trial skips its restore only on the first candidate of a freshly pushed level
-  kept_base_on_pushed_level :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled)
-      launch && !level_first |=> !working_capture);
 
   restore_data_held_in_de :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_settled)
@@ -430,8 +490,11 @@ module chv_bt_sva #(
   push_cover :
   cover property (@(posedge clk) disable iff (!rst_n) trial_go && level != 0);
 
-  working_base_cover :
-  cover property (@(posedge clk) disable iff (!rst_n) snap_write && restore_sweep == 0 && trials != 0);
+  trial_swap_cover :
+  cover property (@(posedge clk) disable iff (!rst_n) map_swap && trials != 0);
+
+  pass_capture_cover :
+  cover property (@(posedge clk) disable iff (!rst_n) snap_write && wb_parity);
 
   deep_record_queue_cover :
   cover property (@(posedge clk) disable iff (!rst_n) record_count >= 3);
@@ -449,6 +512,7 @@ bind chv_bt chv_bt_sva #(
     .PERF_SLOTS_W (PERF_SLOTS_W),
     .SNAPSHOTS    (SNAPSHOTS),
     .SNAP_W       (SNAP_W),
+    .SLOT_W       (SLOT_W),
     .SNAP_DATA_W  (CS_ROW_W + LANES * `CHV_POST_W)
 ) u_bt_sva (
     .clk            (clk),
@@ -506,14 +570,14 @@ bind chv_bt chv_bt_sva #(
     .rd_restore     (rd_restore),
     .snap_rdata     (u_snap.rdata),
     .rd_snap        ({rd_snap_post, rd_snap_cs}),
-    .capture_active (capture_active),
-    .read_slot      (run_level_reg),
+    .capture_reg    (u_decide.capture_reg),
+    .read_level     (run_level_reg),
+    .read_slot      (restore_slot),
     .write_slot     (capture_slot),
-    .capture_reg    (capture_reg),
-    .restore_sweep  (run_restore_reg && run_sweep_reg == 0),
-    .working_capture(!run_plain_reg && !run_restore_reg && run_sweep_reg == 0),
-    .launch         (searching && trial_go && !job_end),
-    .level_first    (u_search.next == 0),
+    .slot_map       (u_decide.map_reg),
+    .map_swap       (u_decide.keep),
+    .summary        (summary),
+    .restore_sweep  (!run_plain_reg && !pass_reg && run_sweep_reg == 0),
     .depth          (depth_reg),
     .budget         (budget_reg),
     .trials         (res_trials),
@@ -521,5 +585,5 @@ bind chv_bt chv_bt_sva #(
     .search_busy    (u_search.state_reg != 0),
     .level          (u_search.top_reg),
     .list_valid     (list_valid),
-    .saves_owed     (save_count_reg)
+    .saves_owed     (u_decide.save_count_reg)
 );
