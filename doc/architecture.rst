@@ -67,21 +67,28 @@ copies), which is taken one cycle after the last row's parity stage. Between
 trials, at job start and at job end the pipeline drains, because the next
 trial's source and candidate depend on the finished trial.
 
-Stop rule
----------
+Stop rule and unsatisfied count
+-------------------------------
 
 Every check is evaluated twice per sweep. The fast path evaluates its
 parity right after its own update. When every check is satisfied at its
 update and no late flip happens (a hard-decision change at a slot that is not
 its variable's first occurrence), the sweep's final decision satisfies the
-syndrome. The exact path evaluates, during sweep k+1, every check on the
-final hard decisions of sweep k, which each variable keeps from its last
-occurrence. The exact path catches the sweeps that late flips hide from the
-fast path. A parity-only pass covers the job's last sweep.
+syndrome and the job stops at once. The exact path evaluates, during sweep
+k+1, every check on the final hard decisions of sweep k, which each variable
+keeps from its last occurrence. It gives the exact unsatisfied count X_k of
+sweep k, the weight of ``H e_k + s``, and stops the job with e_k when X_k is
+zero.
 
-The unsatisfied count U of a sweep is the number of checks unsatisfied at
-their update plus the number of late flips. It is zero only for a sweep that
-the fast path accepts, and it orders snapshots, minima and the search.
+Every decision that depends on the count is therefore taken one sweep late:
+the new minimum, the snapshot that is kept, the best hard decision and the
+candidate list of sweep k are settled at the boundary after sweep k+1. The
+last sweep of a phase (plain BP, or one trial) has no next sweep, so a
+parity-only pass over the table follows it when the phase ends without
+success. The pass changes no state. It evaluates the exact parities, makes
+the offers and captures the state of that sweep. The first sweep of a trial
+evaluates the previous phase's last sweep, which its pass has already
+decided, so its count, offers and list are dropped.
 
 Snapshots and search
 --------------------
@@ -89,17 +96,27 @@ Snapshots and search
 A snapshot is the complete BP state at a sweep boundary: every check-state
 row and the posterior of every variable in the table, stored per row as the
 posteriors read at first-occurrence slots. The state of sweep k is captured
-during sweep k+1 by writing what that sweep reads, and it is restored during
-the first sweep of a trial by reading the slot instead of the working state.
-Neither costs a cycle. One single-port memory of ``SNAPSHOTS x W_MAX`` rows
-serves all slots because a sweep either captures or restores.
+during sweep k+1 (or its pass) by writing what that sweep reads, and it is
+restored during the first sweep of a trial by reading the slot instead of
+the working state. Neither costs a cycle.
+
+The snapshot memory has ``SNAPSHOTS + 2`` slots behind a slot map: one per
+search level and two spares used in turn. Sweep k is captured into a free
+spare while it is still undecided. When its decision finds a new minimum,
+the spare and the slot of the level being built change places in the map,
+and the list of sweep k is kept with it. Otherwise the spare is free again.
+Because sweep k+2 already captures into the other spare while sweep k is
+decided, no capture overwrites a live base or an undecided sweep. Capture
+writes are held only when no spare is free, which happens only on tables of
+one or two rows.
 
 Level 0 is plain BP's best sweep. A trial at level d restores slot d, forces
 one candidate's prior to saturation against its base hard decision, and runs
-a bounded number of sweeps. A trial that lowers the level's count pushes a
-deeper level. Candidates are the most oscillating variables that touched an
-unsatisfied check in the level's base sweep, kept as an exact K-best list per
-sweep, with ties broken by a job-seeded LFSR.
+a bounded number of sweeps. A trial whose best sweep lowers the level's count
+pushes a deeper level with that sweep's state. Candidates are the most
+oscillating variables that touch a check left unsatisfied by the base
+sweep's final hard decision, kept as an exact K-best list per sweep, with
+ties broken by a job-seeded LFSR.
 
 Memories
 --------
@@ -111,7 +128,7 @@ edge table         320 rows of 64 indices and 16 descriptors     1P
 occurrence flags   320 rows of 128 bits                          1P
 priors             2 buffers of 64 rows of 64 x 6 bits           1P
 check state        320 rows of 64 signs and 16 x 14 bits         2P
-snapshots          4 x 320 rows of check state and 64 x 8 bits   1P
+snapshots          6 x 320 rows of check state and 64 x 8 bits   1P
 per-variable       64 banks x 64 rows x 19 bits, flops
 hard decisions     last and best, 4096 bits each, flops
 syndromes          2 x 2048 bits, flops
@@ -126,6 +143,8 @@ Cycle budget
 
 A sweep takes at most ``2W`` cycles (one stall per row) plus a fixed
 boundary slot, which gives IC in the interface specification. Restores
-overlap the first sweep of their trial. RC holds the initialization (one
-bank row per cycle), the parity-only pass (W rows), the result packet and a
-fixed number of pipeline cycles.
+overlap the first sweep of their trial. The window before each trial holds
+the parity-only pass of the previous phase, the list latency, the trial
+decision, pops and the candidate's prior read, and is at most IC. RC holds
+the initialization (one bank row per cycle), these windows, the final pass,
+the result packet and a fixed number of pipeline cycles.

@@ -422,12 +422,17 @@ after its job has finished never touches the next job.
   its syndrome complete) or that is initializing is aborted at once. It
   completes in its turn with status aborted, error code zero and no
   correction. Its packet, if it has not started, is drained when it arrives.
-* A decoding job ends at its next sweep boundary, or at the end of a
-  parity-only pass in progress, after that boundary's own decision. If the
-  decision was success the job completes as success. Otherwise it completes
-  with status aborted and its best hard decision as the correction. The
-  result header is sent within two iteration cycles (``2 * IC``) of the
-  abort write.
+* A decoding job ends at the first sweep boundary or pass end after the
+  abort write, after that boundary's own decisions, and no pass is started
+  for its last sweep. If a decision was success the job completes as
+  success. Otherwise it completes with status aborted and the best hard
+  decision of the job as the correction, with the job-wide minimum as best
+  U. When no sweep of the job has been decided yet (an abort during the
+  first two sweeps of plain BP), the job completes with status aborted, no
+  correction and best U zero. An abort that arrives after a pass has ended
+  and before the first row of the next trial ends the job before that trial
+  starts. The result header is sent within two iteration cycles (``2 *
+  IC``) of the abort write.
 
 Results (m_axis)
 ----------------
@@ -452,15 +457,19 @@ Beat    Bits        Field
 
 The correction is ``ceil(N/64)`` beats, beat b bit i holding the hard decision
 of variable ``64b + i``. Bits at or above N are zero. The correction is
-present for success, invalid and for aborted jobs that had started decoding.
+present for success, for invalid and for aborted jobs that had decided at
+least one sweep. For every correction that is present, best U is the weight
+of ``H e + s``, which is zero on success.
 
 ``iterations`` is the number of the plain-BP sweep that satisfied the
 syndrome, or the maximum iterations when plain BP did not. ``sweeps`` counts
-every sweep whose boundary decision was made, including the sweep whose
-exact path found an earlier sweep satisfying, and excludes the parity-only
-pass. For a rejected job, and for a job aborted before decoding, iterations,
-trials, best U and sweeps are zero. A job aborted while decoding reports the plain-BP sweeps
-decided so far as iterations, and its best U and sweeps so far.
+every sweep that reached its boundary, in plain BP and in trials, including
+the sweep whose exact path found an earlier sweep satisfying, and excludes
+the parity-only passes. For a rejected job, and for a job aborted before
+decoding, iterations, trials, best U and sweeps are zero. A job aborted while
+decoding reports the plain-BP sweeps completed so far as iterations (the
+maximum iterations once the search has started), the trials started, the
+sweeps completed and best U as stated under `Abort`_.
 
 Decoding
 --------
@@ -524,48 +533,73 @@ Let ``hd_old_j = [P(v_j) < 0]`` before step 6, ``hd_new_j`` after it, and
 * A late flip happens at slot j when the slot is not the first occurrence of
   v_j and ``hd_new_j != hd_old_j``.
 * The unsatisfied-touch bit of v_j becomes ``(first occurrence ? 0 :
-  touch(v_j)) | fast parity of c | late flip at j``.
-* At the last occurrence of v_j: ``flip = hd_new_j xor h(v_j)``, the history
-  becomes ``{history[6:0], flip}``, and then ``h(v_j) = hd_new_j``.
+  touch(v_j)) | exact parity of c``.
+* At the last occurrence of v_j, after the touch update, v_j may offer itself
+  as a candidate (see `Oscillation and candidates`_). Then ``flip = hd_new_j
+  xor h(v_j)``, the history becomes ``{history[6:0], flip}``, and ``h(v_j) =
+  hd_new_j``.
 
 Because of the last rule, h(v) read anywhere in sweep k+1 is the final hard
-decision of v in sweep k, and the exact parities of sweep k+1 are exactly
-H e_k + s for e_k, the hard decision at the end of sweep k.
+decision of v in sweep k. Let e_k be the hard decision of every variable at
+the end of sweep k. The exact parities of sweep k+1 are exactly ``H e_k + s``,
+and the touch bit of v at its last occurrence in sweep k+1 is set exactly
+when v belongs to a check that e_k leaves unsatisfied.
 
-For a sweep, ``U`` is the number of checks unsatisfied at their update plus
-the number of late flips, and ``X`` is the number of checks with exact parity
-1. U is zero only when every check was satisfied at its update and no
-variable changed after any of its checks was evaluated, which means the
-sweep's final hard decision satisfies the syndrome.
+The unsatisfied count of sweep k is ``X_k``, the weight of ``H e_k + s``,
+which is the number of checks with exact parity 1 in the next sweep of the
+same phase or in the parity-only pass that follows sweep k. A phase is plain
+BP (sweeps 1 to the maximum iterations) or one trial (sweeps 1 to the trial
+iterations). Every minimum, snapshot, push and result field of the search
+uses X. The count of checks unsatisfied at their update is used only by the
+fast path.
+
+Parity-only pass
+~~~~~~~~~~~~~~~~
+
+A parity-only pass processes rows 0 to W-1 like a sweep, with the exact
+parities, the touch update and the offers of the rules above, but it changes
+no posterior, no check state, no h(v) and no history, and it does not step
+the LFSR. A pass follows the last sweep of every phase that ends without
+success, so that this sweep is evaluated like any other.
 
 Stop rule
 ~~~~~~~~~
 
-At the end of every sweep k the decision is taken in this order:
+Sweep j of a phase is decided one sweep late. At the boundary after sweep j
+the decisions are taken in this order:
 
-1. Exact path. If sweep k is not the first sweep of the job and X = 0, the
-   hard decision at the end of the previous sweep satisfies the syndrome. The
-   job ends with success and that hard decision as the correction.
-2. Fast path. If U = 0 the job ends with success and the hard decision at
-   the end of sweep k.
-3. Minimum. If U is below the job-wide minimum (initially above any
-   value), the minimum becomes U and the best hard decision becomes the hard
-   decision at the end of sweep k.
+1. Exact path. If j >= 2 and ``X_{j-1} = 0``, e_{j-1} satisfies the
+   syndrome. The job ends with success and e_{j-1} as the correction.
+2. Fast path. If every check of sweep j was satisfied at its update and no
+   late flip happened in sweep j, e_j satisfies the syndrome. The job ends
+   with success and e_j as the correction.
+3. Decision for sweep j-1, if j >= 2 (see `Minima and the best hard
+   decision`_ and `Levels and trials`_).
 
-The last sweep of a job is the last plain-BP sweep when the search is off or
-has nothing to try, and otherwise the last sweep of the last trial. When the
-last sweep ends without success and had at least one late flip, one
-parity-only pass follows. It computes the exact parities of that sweep's
-final hard decision without changing any state, and when all are zero the
-job ends with success and that hard decision. When the last sweep had no
-late flip, its fast path was already exact and no pass runs.
+Sweep 1 of a phase evaluates a state that is not decided again: the initial
+state in plain BP, and in a trial the previous phase's last sweep, which its
+pass has already decided. Its exact count, its offers and its list are
+therefore discarded.
+
+After the last sweep J of a phase that has not ended the job, a parity-only
+pass runs. If ``X_J = 0`` the job ends with success and e_J. Otherwise the
+decision for sweep J is taken at the end of the pass.
 
 A successful plain-BP sweep k reports iterations = k, also when the exact
-path finds it during sweep k + 1. Success in a trial or in the parity-only
-pass after a trial reports iterations equal to the maximum iterations.
+path of sweep k + 1 or the pass finds it. Success in a trial, or in the pass
+after a trial, reports iterations equal to the maximum iterations.
+
+Minima and the best hard decision
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The decision for a sweep k of any phase compares ``X_k`` with the job-wide
+minimum, which starts above any value. If ``X_k`` is lower, the minimum
+becomes ``X_k`` and the best hard decision becomes e_k. The best hard
+decision is the correction of a job that ends without success.
 
 A job that ends without success has status invalid, the best hard decision
-as its correction and the job-wide minimum U as best U.
+as its correction and the job-wide minimum as best U, so best U is the weight
+of ``H e + s`` for the returned correction e.
 
 Variables that appear in no slot keep the hard decision of their prior.
 
@@ -578,12 +612,15 @@ without success, the search runs forced-flip trials from saved states.
 Oscillation and candidates
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-At each last occurrence, after the history update, a variable whose
-unsatisfied-touch bit is set offers itself with its count, the number of ones
-in the newest ``window`` bits of its history. A variable forced anywhere on
-the current search path does not offer. The candidate list of a sweep is the
-best ``K`` offers of the sweep, ranked by count (higher first), then by key
-(higher first), then by variable index (lower first).
+At each last occurrence, in a sweep or in a pass, a variable whose
+unsatisfied-touch bit is set after the slot's touch update offers itself with
+its count, the number of ones in the newest ``window`` bits of its history
+before the history update of that slot. A variable forced anywhere on the
+current search path does not offer. The candidate list of sweep k is the
+best ``K`` offers made during sweep k + 1 of the same phase, or during the
+pass that follows sweep k, ranked by count (higher first), then by key
+(higher first), then by variable index (lower first). The offers of sweep k
++ 1 therefore describe e_k, with the flip history up to sweep k.
 
 The key comes from a 16-bit Fibonacci LFSR with feedback
 ``s[15] xor s[13] xor s[12] xor s[10]`` (x^16 + x^14 + x^13 + x^11 + 1)
@@ -591,7 +628,7 @@ shifted in at bit 0, ``s = {s[14:0], feedback}``. It is loaded with the seed
 (0 loads as 1) at job start and steps once after every row of every sweep of
 the job, in processing order. The parity-only pass does not step it. An offer
 from slot j of a row gets ``key = s xor ((j * 0x9E37) mod 2^16)``, where s is
-the LFSR value before the row's step.
+the LFSR value before the row's step (in a pass, the value the LFSR holds).
 
 Levels and trials
 ~~~~~~~~~~~~~~~~~
@@ -599,32 +636,33 @@ Levels and trials
 A level d holds a base state (every posterior, every check state), its base
 count U_d, its candidate list and the index of its next candidate.
 
-* Level 0 is the plain-BP sweep with the lowest U (the first such sweep), its
-  U and its candidate list.
+* Level 0 is the plain-BP sweep with the lowest X (the first such sweep),
+  with U_0 its X and its candidate list. The decision for a plain-BP sweep
+  makes it the level-0 base when its X is below the X of every earlier
+  plain-BP sweep.
 * A trial at level d takes the next candidate v of the level. It restores the
   base state of level d and forces v: with p the prior of v from the job's
   prior buffer and ``f = +31`` if v's base hard decision is 1, else -31,
   ``P(v) = sat8(P_base(v) + f - p)``. The flip history, the previous hard
   decisions and the unsatisfied-touch bits are not restored; they continue
-  from the previous sweep. The trial runs up to ``trial iterations`` sweeps
-  under the stop rule above. Its first sweep's exact path evaluates the
-  previous sweep, whatever level it belonged to.
-* During the trial, a sweep whose U is below the trial's running minimum,
-  which starts at U_d, becomes the trial's best sweep. If the trial ends
-  without success and has a best sweep, and d + 1 is below the depth, level
-  d + 1 is pushed with the best sweep's state, its U and its candidate list.
-  The next trial runs at level d + 1. Otherwise the next trial takes the next
-  candidate of level d.
+  from the previous sweep or pass. The trial runs up to ``trial iterations``
+  sweeps under the stop rule above.
+* The decision for a trial sweep k makes it the trial's best sweep when
+  ``X_k`` is below the trial's running minimum, which starts at U_d and then
+  follows the best sweep. If the trial ends without success and has a best
+  sweep, and d + 1 is below the depth, level d + 1 is pushed with the best
+  sweep's state, its X and its candidate list. The next trial runs at level
+  d + 1. Otherwise the next trial takes the next candidate of level d.
 * A level whose candidates are used up is popped, and the search continues
   with the next candidate of the level below. A level pushed with an empty
-  list is popped at once. The search ends when level 0
-  is used up or when the number of trials started reaches the budget and the
-  last trial has ended.
+  list is popped at once. The search ends when level 0 is used up or when
+  the number of trials started reaches the budget and the last trial has
+  ended.
 
 The variables forced on the current path are the candidates of the trials
-that pushed the current levels, plus the current trial's own candidate.
-The job-wide minimum and the best hard decision are updated by every sweep,
-in plain BP and in trials.
+that pushed the current levels, plus the current trial's own candidate. The
+job-wide minimum and the best hard decision are updated by the decision for
+every sweep, in plain BP and in trials.
 
 Cycle bound
 -----------
