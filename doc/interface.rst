@@ -667,19 +667,52 @@ every sweep, in plain BP and in trials.
 Cycle bound
 -----------
 
-Let W be the committed row count, N the committed variable count and ``ceil``
-rounding up. The iteration cycle count and the restore and fixed term are::
+Let W be the committed row count, N the committed variable count, S the
+build's ``SNAPSHOTS`` (4 large, 2 small), T the number of trials the job
+started and ``ceil`` rounding up. The iteration cycle count and the restore
+and fixed term are::
 
-   IC = 2 * W + 24
-   RC = ceil(N / LANES) + W + 2 + ceil(N / 64) + 32
+   IC = 2 * W + 22 + S
+   RC = ceil(N / LANES) + T * IC + (W + 21 + S) + 1 + ceil(N / 64) + 4
 
 Every job completes within ``(maximum iterations + budget * trial iterations)
 * IC + RC`` cycles, counted from the latest of the cycle its submit write is
 performed, the last beat of its syndrome packet and the last beat of the
 previous result packet, to the last beat of its result packet, less every
-cycle in which ``m_axis_tvalid`` is high and ``m_axis_tready`` low. The term
-2W allows one hazard stall per row, and 24 cycles cover the drain, decision,
-pop and prior read at a trial boundary.
+cycle in which ``m_axis_tvalid`` is high and ``m_axis_tready`` low.
+
+The terms come from the following latencies. A sweep issues its W rows in at
+most 2W cycles, because a row stalls at most one cycle behind its producer
+and the hold of the sweep's first row at WB costs one cycle. The summary of a
+sweep follows the issue of its last row by 6 cycles, plus one if that row
+stalls in RD and one if it waits behind its own sweep's held first row
+(tables of up to three rows).
+
+=============================  ==============  ====================================
+Step                           Cycles          Contents
+=============================  ==============  ====================================
+start                          at most 2       reference event to job start
+initialization                 ceil(N/LANES)   one bank row a cycle, then the
+                               + 1             first row is issued
+sweep                          at most 2W      issue of its rows, stalls and hold
+restore window                 W + 22 + e + p  from the issue of a phase's last
+                                               row to the issue of the next
+                                               trial's first row
+final pass and decision        W + 20 + e + p  from the issue of the last phase's
+                                               last row to the end of the job
+                                               (W + 12 + e without the search)
+result                         ceil(N/64) + 3  end of the job to the last beat
+=============================  ==============  ====================================
+
+Here e (0 to 2) is the extra drain of the phase's last row and p the number
+of levels popped before the next candidate or the end of the search, at most
+S - 1. The restore window holds the drain (6 + e), the parity-only pass (W
+rows and 6 cycles to its summary), the wait for the pass's candidate list (6
+cycles) and its save (1), the pops and the ready candidate (p + 1), and the
+candidate's prior read and launch (2). It
+is at most W + 23 + S, which is at most IC for every W of at least one. The
+final pass and decision is at most W + 21 + S. The bound charges IC for each
+sweep and for each restore window, and adds the other steps of the table.
 
 Performance counters
 --------------------

@@ -31,9 +31,10 @@ Unit            Contents
                 gather (DE), per-check parities and sweep summary (PA),
                 result formatter on m_axis
 ``chv_bt``      run controller: job start, initialization, sweep issue,
-                stage valids, stall and hold, stop rule and decisions, hard
-                decision copies, result fields; later the snapshot memory and
-                the search
+                stage valids, stall and hold (``chv_bt_pipe``), boundary
+                decisions, slot map and list saves (``chv_bt_decide``),
+                snapshot memory (``chv_bt_snap``), level stack
+                (``chv_bt_search``), hard decision copies, result fields
 ``chv_osc``     offer filtering, K-best selection and the LFSR (search only)
 ==============  ==============================================================
 
@@ -59,8 +60,9 @@ WB      write back    ``chv_cnu`` forms ``wb_r_new`` and writes the check state;
                       bits, writes h(v) at last occurrences, finds late flips
 PA      parity        ``chv_synd`` computes fast and exact parities and adds
                       the row's counts to the sweep summary
-OS      offer         ``chv_vnu`` updates unsatisfied-touch bits and histories
-                      and presents offers at last occurrences
+OS      offer         ``chv_vnu`` updates unsatisfied-touch bits from the exact
+                      parities, presents offers at last occurrences and
+                      shifts histories
 ======  ============  =========================================================
 
 A row's stage register loads at the end of the cycle in which its stage
@@ -87,14 +89,42 @@ stalls one cycle, which is the 2W term of IC.
 Sweep boundary
 ~~~~~~~~~~~~~~
 
-The last row of sweep k is in PA at cycle t. ``chv_synd`` registers the sweep
-summary at the end of t and pulses ``sum_valid`` in t + 1 with ``sum_unsat``,
-``sum_late`` and ``sum_exact``. ``chv_bt`` takes the decision in t + 1
-(combinationally from the summary) and acts at the end of t + 1. The first
-row of sweep k + 1 is held in WB until that cycle, so its write and the hard
-decision copies happen on the same clock edge. The copies read the state
-before that edge, which is the final state of sweep k. Sweep k + 1 is issued
-directly behind sweep k, so only the one-cycle hold appears between sweeps.
+The last row of sweep j is in PA at cycle t. ``chv_synd`` registers the sweep
+summary at the end of t and pulses ``sum_valid`` in t + 1. ``chv_bt`` takes
+the boundary decisions in t + 1, combinationally from the summary, and acts
+at the end of t + 1. The first row of sweep j + 1 is held in WB until that
+cycle, so its write and the hard decision copies happen on the same clock
+edge. The copies read the state before that edge. Sweep j + 1 is issued
+directly behind sweep j, so only the one-cycle hold appears between sweeps.
+
+The summary of sweep j carries two results. ``sum_unsat`` and ``sum_late``
+belong to sweep j itself and serve only the fast path. ``sum_exact`` counts
+the exact parities that sweep j evaluated on e_{j-1}, so it is X_{j-1}, and
+every decision that depends on a count is taken for sweep j - 1 at this
+boundary. In order:
+
+1. Exact path, when sweep j is not the first of its phase: ``sum_exact`` is
+   zero, the job ends with success and the last hard-decision array
+   (e_{j-1}) is copied to the best array.
+2. Fast path: ``sum_unsat`` and ``sum_late`` are both zero, the job ends
+   with success and the posterior signs (e_j) are copied to the best array.
+3. Decision for sweep j - 1, when sweep j is not the first of its phase:
+   a count below the job-wide minimum sets the minimum and copies the last
+   array to the best array, and a count below the level minimum keeps the
+   captured snapshot of sweep j - 1 and its list (see `Slot map and
+   capture`_).
+
+``copy_last`` then moves e_j into the last array on the same edge, because
+the copies read the arrays before it. The summary of the first sweep of a
+phase makes no decision, since its exact count belongs to the initial state
+or to the previous phase's last sweep.
+
+After the last sweep J of a phase, unless the job ended at its boundary, the
+controller starts a parity-only pass. The pass summary's ``sum_exact`` is
+X_J. It ends the job with success and e_J (still in the last array) when it
+is zero, and otherwise takes the decision for sweep J as above. Plain BP
+then either ends the job or starts the search, and a trial hands its result
+to the search controller.
 
 When a decision ends the job, the rows of the next sweep still in the
 pipeline are dropped. Their pending bits stay set until the next job's
@@ -132,12 +162,20 @@ Signal              To                        Meaning
 ``pa_valid``        vnu, synd                 PA stage valid
 ``pa_parity``       synd                      parity-only row: count exact only
 ``pa_last_row``     synd                      last row of its sweep or pass
-``os_valid``        vnu                       OS stage valid
+``os_valid``        vnu, osc                  OS stage valid
+``os_parity``       osc                       OS row belongs to a pass: it offers
+                                              but does not step the LFSR
+``os_first_row``    osc                       first row of its sweep or pass
+``os_last_row``     osc                       last row of its sweep or pass
 ==================  ========================  =====================================
 
 The parity-only pass issues rows 0 to W-1 with the parity flag after the
-last sweep has drained, because its rows ignore pending bits. Its rows read
-h(v) through the normal path; nothing is written and no pending bit is set.
+last sweep has reached its boundary, because its rows ignore pending bits.
+Its rows read h(v) and the posteriors through the normal path, so they see
+e_J and the final posteriors of sweep J. No posterior, check state, h(v),
+history or pending bit is written. The touch bits are updated and offers are
+made as in a sweep, and the rows are captured when the phase captures (see
+`Slot map and capture`_).
 
 Decoded row (from ``chv_code``, DE, comb.)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -173,7 +211,9 @@ Signal              From, to      Stage   Meaning
 ``pa_hd_new``       vnu, synd     PA      hard decision after the update (reg.)
 ``pa_prev_hd``      vnu, synd     PA      h(v) read in RD (reg.)
 ``pa_late``         vnu, synd     PA      late flip per lane (reg.)
-``os_check_unsat``  synd, vnu     OS      fast parity per descriptor (reg.)
+``os_check_unsat``  synd, vnu     OS      exact parity per descriptor (reg.), 1
+                                          when e of the previous sweep leaves
+                                          the check unsatisfied
 ==================  ============  ======  =============================================
 
 ``chv_cnu`` stores, per row, ``LANES`` R signs and per descriptor min1n,
@@ -207,7 +247,8 @@ Sweep summary (from ``chv_synd`` to ``chv_bt``)
 parity-only pass leaves PA. ``sum_unsat`` counts valid descriptors with fast
 parity 1, ``sum_late`` the late flips, and ``sum_exact`` valid descriptors
 with exact parity 1. For a parity-only pass only ``sum_exact`` is defined.
-U is ``sum_unsat + sum_late``.
+``sum_exact`` of sweep j, or of the pass after sweep j, is the exact count
+X of the state before it (X_{j-1}, or X_j for the pass).
 
 Initialization and copies
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -220,10 +261,13 @@ then pulses ``init_wr_en`` with ``init_wr_row``, and ``chv_vnu`` writes every
 bank at that row: P = prior (-32 read as -31), pending 0, h = prior < 0,
 touch 0, history 0. Rows 0 to ``ceil(N/LANES) - 1`` are initialized.
 
-``copy_last`` copies every posterior sign into the last hard-decision array,
-``copy_best_post`` into the best array, and ``copy_best_last`` the last array
-into the best array. All take the values before the clock edge, so
-``copy_best_last`` together with ``copy_last`` moves the older decision.
+``copy_last`` copies every posterior sign into the last hard-decision array
+at every sweep summary, ``copy_best_post`` copies them into the best array on
+a fast-path success, and ``copy_best_last`` copies the last array into the
+best array on an exact-path success and on every new job-wide minimum. All
+take the values before the clock edge, so ``copy_best_last`` together with
+``copy_last`` moves the older decision, e_{j-1}. A pass pulses neither
+``copy_last`` nor ``copy_best_post``.
 ``chv_synd`` reads the best array as 64-bit words (``corr_word_addr``,
 ``corr_word`` comb.) while it sends the correction.
 
@@ -257,7 +301,12 @@ being sent.
 
 ``abort_run`` is a pulse from ``chv_regs_q`` when an ``ABORT`` write names
 ``run_tag`` while ``run_decoding``. ``chv_bt`` ends a job in initialization at
-once and a decoding job at its next sweep boundary.
+once, a decoding job at its next sweep or pass summary after that summary's
+decisions, and a job between a pass and the launch of a trial at once, before
+the trial is counted. The result carries the correction only when the
+job-wide minimum has been set, that is when at least one sweep of the job
+was decided; otherwise the best array still holds the previous job's result
+and ``res_corr`` is clear.
 
 Performance pulses from ``chv_bt``: in the decision cycle of every sweep,
 ``perf_sweep`` pulses with ``perf_cycles`` (the sweep's cycles from the issue
@@ -276,7 +325,7 @@ edge table        320 rows of 64 slot indices, 16 descriptors   1P      chv_code
 occurrence flags  320 rows of per-slot flags and check starts   1P      chv_code
 priors            2 x 64 rows x 384 bits                        1P      chv_code
 check state       320 rows x 288 bits                           2P      chv_cnu
-snapshots         4 x 320 rows x 800 bits                       1P      chv_bt
+snapshots         6 x 320 rows x 800 bits                       1P      chv_bt
 per-variable      64 banks x 64 rows x 19 bits, flops           --      chv_vnu
 syndromes         2 x 2048 bits, flops                          --      chv_synd
 hard decisions    2 x 4096 bits, flops                          --      chv_vnu
@@ -290,27 +339,54 @@ cycle.
 Snapshots and search
 --------------------
 
-The snapshot memory is one ``chv_ram_1p`` of ``SNAPSHOTS * W_MAX`` rows in
-``chv_bt``. Slot s, row r is at address ``s * W_MAX + r`` and holds the
-check-state row and the ``LANES`` posteriors that a sweep read in RD for row r
-(``CS_ROW_W + 8 * LANES`` bits). Only the posteriors of first-occurrence lanes
-are used again.
+The snapshot memory is one ``chv_ram_1p`` of ``(SNAPSHOTS + 2) * W_MAX``
+rows in ``chv_bt_snap``. Physical slot s, row r is at address ``s * W_MAX +
+r`` and holds the check-state row and the ``LANES`` posteriors that a sweep
+or pass read in RD for row r (``CS_ROW_W + 8 * LANES`` bits). Only the
+posteriors of first-occurrence lanes are used again. Because every variable
+is read at its first occurrence before any row writes it, the rows that sweep
+j + 1 (or the pass after sweep j) reads are exactly the state at the end of
+sweep j.
 
-Capture
-~~~~~~~
+Slot map and capture
+~~~~~~~~~~~~~~~~~~~~
 
-When the decision of sweep k selects a capture, every row of sweep k + 1
-writes its slot row in WB from ``wb_cs_old`` (``chv_cnu``, the check-state
-row used in RD, carried to WB) and ``wb_post_old`` (``chv_vnu``, the
-posteriors read in RD before any forcing, carried to WB). The first sweep of
-a trial whose base is the working state (the base sweep was the last sweep of
-the previous run, and the trial runs at the level that run pushed) reads the
-working state and captures it in the same way.
+``chv_bt_decide`` keeps a slot map in flops: one physical slot number for
+each search level 0 to ``SNAPSHOTS - 1`` and for two spares. The map is a
+permutation of the physical slots and changes only by a swap.
+
+A phase captures when the search is on and, for a trial at level d, when d +
+1 is below the depth. The level being built is level 0 in plain BP and level
+d + 1 in a trial at level d. Every sweep of a capturing phase except its
+first, and the pass that ends it, writes the state of the sweep before it
+into one spare, row by row in WB, from ``wb_cs_old`` (``chv_cnu``, the
+check-state row used in RD, carried to WB) and ``wb_post_old`` (``chv_vnu``,
+the posteriors read in RD before any forcing, carried to WB). The two spares
+are used in turn, switching at every summary.
+
+The summary that decides a sweep comes after the last row that captured it,
+so the spare is complete when it is decided. When the decision finds a count
+below the level minimum (the plain-BP minimum, or the trial minimum that
+starts at U_d), the spare and the slot of the level being built swap places
+in the map, and the old level slot becomes the spare. Otherwise the spare is
+free again at once. The first row of the next sweep writes in the summary
+cycle itself, into the other spare, whose previous sweep was decided one
+summary earlier. A free spare is therefore always available and capture
+writes are never held, on tables of any length.
+
+No capture writes a level slot or a spare that holds an undecided sweep of
+another summary. The bound checker ``chv_bt_sva`` tracks, for every physical
+slot, the summary that decides its content and checks both rules, the
+permutation and that the map changes only by a swap.
+
+The large build needs 1,920 rows, which fit the 2,048 rows of the macros
+that the 1,280 rows of four slots already took. The small build needs 2,048
+rows instead of 1,024.
 
 Restore
 ~~~~~~~
 
-The first sweep of a trial whose base is in a slot reads the slot row in IS
+The first sweep of every trial reads the physical slot of its level in IS
 (address valid with ``is_row``, read when ``pipe_adv_front`` is high). The
 read data is registered at the end of DE with the other DE to RD registers,
 and ``chv_bt`` drives ``rd_restore`` with ``rd_snap_cs`` and
@@ -323,7 +399,7 @@ IS reads it.
 ``rd_snap_post`` instead of the bank, and the pending check ignores those
 lanes.
 
-A restore sweep never captures, and the pipeline drains between trials, so
+A restore sweep never captures, and the pipeline drains between phases, so
 the restore read in IS never meets a capture write in WB and the single port
 is enough. For the same reason no pending bit is set when a restore sweep
 starts.
@@ -333,23 +409,39 @@ Forcing
 
 In a trial's first sweep, ``rd_force_en`` is high and ``force_var`` and
 ``force_prior`` name the candidate and its prior, read through the prior port
-in the boundary slot. At the candidate's first-occurrence lane ``chv_vnu``
-replaces the base posterior P (restored or working) by ``sat8(P + f -
-force_prior)``, with f = 31 when P is negative and -31 otherwise. The
-captured value is the one before forcing.
+before the launch. At the candidate's first-occurrence lane ``chv_vnu``
+replaces the restored posterior P by ``sat8(P + f - force_prior)``, with f =
+31 when P is negative and -31 otherwise. The captured value is the one
+before forcing.
 
 Candidates
 ~~~~~~~~~~
 
-``chv_osc`` receives the offers of every sweep row in OS (``os_offer``,
-``os_offer_var``, ``os_offer_count`` from ``chv_vnu``; valid, first-row and
-last-row flags from ``chv_bt``, never for parity-only rows) and pulses
-``list_valid`` six cycles after a sweep's last row is in OS, with the ranked
-list of that sweep. ``chv_bt`` keeps a small queue of pending list saves in
-sweep order, so a decision that makes sweep k a base also stores sweep k's
-list when it arrives. ``seed_load`` loads the LFSR at job start.
-``forced_mask`` and ``forced_var`` hold the candidates forced on the current
-path and are stable during a sweep.
+At every slot in OS, ``chv_vnu`` sets the touch bit of the slot's variable to
+the exact parity of the slot's check (``os_check_unsat``), ORed with the
+stored bit unless the slot is the variable's first occurrence. At a last
+occurrence a variable whose new touch bit is set offers itself with the
+number of ones in the newest ``job_window`` bits of its history as stored,
+before the sweep's own flip is shifted in. Sweep rows then shift the
+history. Pass rows update the touch bits and offer in the same way but leave
+the history alone, and h(v) is written only by sweep rows in WB. A row's
+writes land before the next row reaches OS, so OS needs no bypass.
+
+``chv_osc`` receives the offers of every row in OS (``os_offer``,
+``os_offer_var``, ``os_offer_count`` from ``chv_vnu``; valid, parity,
+first-row and last-row flags from ``chv_bt``) and pulses ``list_valid`` six
+cycles after the last row of a sweep or pass is in OS, with the ranked list
+of that sweep or pass. The LFSR steps after every sweep row and holds during
+a pass, whose offers all take the value it holds. The list made during
+sweep j + 1, or during the pass after sweep j, belongs to sweep j.
+
+``chv_bt_decide`` keeps a queue of list saves in summary order, one entry
+per summary, marked when that summary's decision kept its spare. The list
+that arrives for a marked entry is written to the level being built. Lists
+of first sweeps and of sweeps that are not kept are dropped. ``seed_load``
+loads the LFSR at job start. ``forced_mask`` and ``forced_var`` hold the
+candidates forced on the current path and are stable during a sweep and its
+pass.
 
 Offers of forced variables are dropped in OS. A row's offers are then sorted
 in three pipelined stages, each with at most two merge levels (a merge level
@@ -367,17 +459,20 @@ E      list of the first ``job_k`` entries formed from the running list
 =====  ==================================================================
 
 The list registers load at the end of E. Sweeps of one row are still at
-least two cycles apart because of the hold at WB, so at most three lists are
-pending in ``chv_bt``.
+least two cycles apart because of the hold at WB, so at most four list
+saves are pending in ``chv_bt_decide``.
 
 Search controller
 ~~~~~~~~~~~~~~~~~
 
-The level stack holds per level the base count, the list (up to 16
-variables), its length and the next candidate index. After plain BP fails
-with the search on, and after every trial that does not succeed, the
-controller works in the boundary slot: count the trial, push a level when the
-trial's best count is below the level's count and the next level is below the
-depth, pop every exhausted level, stop when level 0 is exhausted or the
-budget is spent, and otherwise read the next candidate's prior and start the
-trial. A pop takes one cycle per level.
+The level stack in ``chv_bt_search`` holds per level the base count, the
+list (up to 16 variables), its length and the next candidate index. After
+the pass that ends plain BP with the search on, and after the pass of every
+trial that does not succeed, the controller waits until every list save has
+landed, pushes a level when the trial has a best sweep and the next level is
+below the depth, and pops every exhausted level, one cycle per level. It
+stops when level 0 is exhausted or the budget is spent. Otherwise it raises
+``trial_ready`` with the next candidate and waits. ``chv_bt`` reads the
+candidate's prior (two cycles) and then asserts ``launch``, which counts the
+trial, moves the candidate index and starts the first sweep. An abort while
+the candidate waits ends the job without counting the trial.

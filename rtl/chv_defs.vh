@@ -141,8 +141,14 @@
 `define CHV_AXI_PRIOR0_BASE 20'h80000
 `define CHV_AXI_PRIOR1_BASE 20'h90000
 
-// fixed pipeline slots of the cycle bound
+// fixed cycles of the cycle bound: IC = 2W + IC_FIXED, final pass and decision W + FINAL_FIXED
+`ifdef CHV_SMALL
 `define CHV_IC_FIXED 24
-`define CHV_RC_FIXED 32
+`define CHV_FINAL_FIXED 23
+`else
+`define CHV_IC_FIXED 26
+`define CHV_FINAL_FIXED 25
+`endif
+`define CHV_RC_FIXED 4
 
 `endif
