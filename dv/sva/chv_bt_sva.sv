@@ -397,8 +397,10 @@ module chv_bt_sva #(
   level_below_depth :
   assert property (@(posedge clk) disable iff (!rst_n) search_busy |-> level < depth);
 
-  boundary_fits_fixed_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) boundary_cycles < 16);
+  // wait for the pass list (7), at most SNAPSHOTS - 1 pops, the ready cycle, the prior read and
+  // the launch
+  boundary_fits_restore_window :
+  assert property (@(posedge clk) disable iff (!rst_n) boundary_cycles <= 9 + SNAPSHOTS);
 
   saves_in_step :
   assert property (@(posedge clk) disable iff (!rst_n)
