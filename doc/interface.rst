@@ -681,9 +681,10 @@ performed, the last beat of its syndrome packet and the last beat of the
 previous result packet, to the last beat of its result packet, less every
 cycle in which ``m_axis_tvalid`` is high and ``m_axis_tready`` low.
 
-The terms come from the following latencies. A sweep issues its W rows in at
-most 2W cycles, because a row stalls at most one cycle behind its producer
-and the hold of the sweep's first row at WB costs one cycle. The summary of a
+The terms come from the following latencies. A sweep takes at most 2W + 1
+issue cycles, because each of its W rows stalls at most one cycle behind its
+producer and the hold of the next sweep's first row at WB stops the issue for
+one cycle. The summary of a
 sweep follows the issue of its last row by 6 cycles, plus one if that row
 stalls in RD and one if it waits behind its own sweep's held first row
 (tables of up to three rows).
@@ -694,7 +695,7 @@ Step                           Cycles          Contents
 start                          at most 2       reference event to job start
 initialization                 ceil(N/LANES)   one bank row a cycle, then the
                                + 1             first row is issued
-sweep                          at most 2W      issue of its rows, stalls and hold
+sweep                          at most 2W + 1  issue of its rows, stalls and hold
 restore window                 W + 22 + e + p  from the issue of a phase's last
                                                row to the issue of the next
                                                trial's first row
