@@ -78,6 +78,9 @@ module chv_bt_sva #(
     input [             15:0] budget,
     input [             15:0] trials,
     input                     trial_go,
+    input                     trial_ready,
+    input                     launch_state,
+    input                     stop,
     input                     search_busy,
     input [       SNAP_W-1:0] level,
     input                     list_valid,
@@ -394,6 +397,13 @@ module chv_bt_sva #(
   trial_only_below_budget :
   assert property (@(posedge clk) disable iff (!rst_n) trial_go |-> trials < budget);
 
+  go_only_at_launch :
+  assert property (@(posedge clk) disable iff (!rst_n) trial_go |-> launch_state && trial_ready);
+
+  ready_held_until_launch :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled)
+      trial_ready && !trial_go |=> stop || (trial_ready && $stable(level)));
+
   level_below_depth :
   assert property (@(posedge clk) disable iff (!rst_n) search_busy |-> level < depth);
 
@@ -584,6 +594,9 @@ bind chv_bt chv_bt_sva #(
     .budget         (budget_reg),
     .trials         (res_trials),
     .trial_go       (trial_go),
+    .trial_ready    (trial_ready),
+    .launch_state   (state_reg == ST_LAUNCH),
+    .stop           (abort_now),
     .search_busy    (u_search.state_reg != 0),
     .level          (u_search.top_reg),
     .list_valid     (list_valid),
