@@ -103,13 +103,14 @@ the exact parities that sweep j evaluated on e_{j-1}, so it is X_{j-1}, and
 every decision that depends on a count is taken for sweep j - 1 at this
 boundary. In order:
 
-1. Exact path, when sweep j is not the first of its phase: ``sum_exact`` is
-   zero, the job ends with success and the last hard-decision array
-   (e_{j-1}) is copied to the best array.
-2. Fast path: ``sum_unsat`` and ``sum_late`` are both zero, the job ends
-   with success and the posterior signs (e_j) are copied to the best array.
-3. Decision for sweep j - 1, when sweep j is not the first of its phase:
-   a count below the job-wide minimum sets the minimum and copies the last
+1. Exact path. When sweep j is not the first of its phase and
+   ``sum_exact`` is zero, the job ends with success and the last
+   hard-decision array (e_{j-1}) is copied to the best array.
+2. Fast path. When ``sum_unsat`` and ``sum_late`` are both zero, the job
+   ends with success and the posterior signs (e_j) are copied to the best
+   array.
+3. Decision for sweep j - 1, when sweep j is not the first of its phase. A
+   count below the job-wide minimum sets the minimum and copies the last
    array to the best array, and a count below the level minimum keeps the
    captured snapshot of sweep j - 1 and its list (see `Slot map and
    capture`_).
