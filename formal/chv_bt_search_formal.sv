@@ -177,10 +177,10 @@ module chv_bt_search_formal #(
   no_save_while_ready :
   assume property (@(posedge clk) !trial_ready || !save_en);
 
-  logic                     prev_ready;
-  logic                     prev_go;
-  logic [       SNAP_W-1:0] prev_level;
-  logic                     prev_checking = 1'b0;
+  logic              prev_ready;
+  logic              prev_go;
+  logic [SNAP_W-1:0] prev_level;
+  logic              prev_checking = 1'b0;
 
   always_ff @(posedge clk) begin
     prev_checking <= checking;

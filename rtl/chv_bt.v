@@ -532,17 +532,17 @@ module chv_bt #(
             res_iters_reg <= end_iters;
             if (summary && success) begin
               res_status_reg <= `CHV_ST_SUCCESS;
-              res_corr_reg <= 1'b1;
+              res_corr_reg   <= 1'b1;
               res_best_u_reg <= {`CHV_U_W{1'b0}};
             end else if (abort_now) begin
               // no correction before the first decided sweep, the best array still holds the
               // previous job's result
               res_status_reg <= `CHV_ST_ABORTED;
-              res_corr_reg <= decided;
+              res_corr_reg   <= decided;
               res_best_u_reg <= decided ? best_u : {`CHV_U_W{1'b0}};
             end else begin
               res_status_reg <= `CHV_ST_INVALID;
-              res_corr_reg <= 1'b1;
+              res_corr_reg   <= 1'b1;
               res_best_u_reg <= best_u;
             end
           end else if (search_begin || trial_end) begin
@@ -573,12 +573,12 @@ module chv_bt #(
 
       // trial start, the restore reads the level's slot and nothing is captured until sweep 2
       if (launch) begin
-        run_plain_reg <= 1'b0;
-        run_sweep_reg <= {`CHV_ITER_W{1'b0}};
-        run_force_reg <= 1'b1;
-        run_level_reg <= search_level;
+        run_plain_reg   <= 1'b0;
+        run_sweep_reg   <= {`CHV_ITER_W{1'b0}};
+        run_force_reg   <= 1'b1;
+        run_level_reg   <= search_level;
         build_level_reg <= search_level + 1'b1;
-        capture_on_reg <= ({{(`CHV_DEPTH_W - SNAP_W) {1'b0}}, search_level} + 1'b1 < depth_reg);
+        capture_on_reg  <= ({{(`CHV_DEPTH_W - SNAP_W) {1'b0}}, search_level} + 1'b1 < depth_reg);
       end
     end
   end
@@ -602,7 +602,7 @@ module chv_bt #(
       cand_reg <= trial_var;
     end
     if (launch) begin
-      run_limit_reg <= trial_iter_reg;
+      run_limit_reg   <= trial_iter_reg;
       force_prior_reg <= prior_lane(prior_rd_data, cand_reg[BANK_W-1:0]);
     end
     init_wr_row_reg <= prior_rd_row;

@@ -106,7 +106,7 @@ module chv_bt_decide #(
       trial_min_reg <= {MIN_W{1'b1}};
       trial_best_reg <= 1'b0;
     end else if (trial_launch) begin
-      trial_min_reg <= {1'b0, launch_u};
+      trial_min_reg  <= {1'b0, launch_u};
       trial_best_reg <= 1'b0;
     end else begin
       min_u_reg <= min_u_next;

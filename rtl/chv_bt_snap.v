@@ -1,12 +1,12 @@
 `include "chv_defs.vh"
 
 module chv_bt_snap #(
-    parameter LANES     = `CHV_LANES,
-    parameter SLOTS     = `CHV_SNAPSHOTS + 2,
-    parameter W_MAX     = `CHV_W_MAX,
-    parameter SLOT_W    = 3,
-    parameter ROW_W     = 9,
-    parameter CS_ROW_W  = 288
+    parameter LANES    = `CHV_LANES,
+    parameter SLOTS    = `CHV_SNAPSHOTS + 2,
+    parameter W_MAX    = `CHV_W_MAX,
+    parameter SLOT_W   = 3,
+    parameter ROW_W    = 9,
+    parameter CS_ROW_W = 288
 ) (
     input wire clk,
 
