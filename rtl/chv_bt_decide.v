@@ -51,6 +51,8 @@ module chv_bt_decide #(
   localparam MIN_W = U_W + 1;
   localparam SLOTS = SNAPSHOTS + 2;
   localparam MAP_W = SLOTS * SLOT_W;
+  localparam SPARE_0 = SNAPSHOTS;
+  localparam SPARE_1 = SNAPSHOTS + 1;
   localparam SAVES = 4;
   localparam SAVES_W = $clog2(SAVES + 1);
 
@@ -116,14 +118,30 @@ module chv_bt_decide #(
   end
 
   // slot map
+  reg  [SLOT_W-1:0] level_slot;
+  reg  [SLOT_W-1:0] restore_slot_sel;
   wire [SLOT_W-1:0] decided_slot;
-  wire [SLOT_W-1:0] level_slot;
   wire [SLOT_W-1:0] free_slot;
 
-  assign decided_slot = map_reg[(SNAPSHOTS+spare_reg)*SLOT_W+:SLOT_W];
-  assign free_slot = map_reg[(SNAPSHOTS+!spare_reg)*SLOT_W+:SLOT_W];
-  assign level_slot = map_reg[build_level*SLOT_W+:SLOT_W];
-  assign restore_slot = map_reg[restore_level*SLOT_W+:SLOT_W];
+  assign decided_slot = spare_reg ? map_reg[SPARE_1*SLOT_W+:SLOT_W] : map_reg[SPARE_0*SLOT_W+:SLOT_W];
+  assign free_slot = spare_reg ? map_reg[SPARE_0*SLOT_W+:SLOT_W] : map_reg[SPARE_1*SLOT_W+:SLOT_W];
+
+  integer level;
+
+  always @* begin
+    level_slot = map_reg[0+:SLOT_W];
+    restore_slot_sel = map_reg[0+:SLOT_W];
+    for (level = 1; level < SNAPSHOTS; level = level + 1) begin
+      if (build_level == level[SNAP_W-1:0]) begin
+        level_slot = map_reg[level*SLOT_W+:SLOT_W];
+      end
+      if (restore_level == level[SNAP_W-1:0]) begin
+        restore_slot_sel = map_reg[level*SLOT_W+:SLOT_W];
+      end
+    end
+  end
+
+  assign restore_slot = restore_slot_sel;
 
   integer slot;
 
@@ -133,8 +151,16 @@ module chv_bt_decide #(
         map_reg[slot*SLOT_W+:SLOT_W] <= slot[SLOT_W-1:0];
       end
     end else if (keep) begin
-      map_reg[build_level*SLOT_W+:SLOT_W] <= decided_slot;
-      map_reg[(SNAPSHOTS+spare_reg)*SLOT_W+:SLOT_W] <= level_slot;
+      for (slot = 0; slot < SNAPSHOTS; slot = slot + 1) begin
+        if (build_level == slot[SNAP_W-1:0]) begin
+          map_reg[slot*SLOT_W+:SLOT_W] <= decided_slot;
+        end
+      end
+      if (spare_reg) begin
+        map_reg[SPARE_1*SLOT_W+:SLOT_W] <= level_slot;
+      end else begin
+        map_reg[SPARE_0*SLOT_W+:SLOT_W] <= level_slot;
+      end
     end
   end
 
