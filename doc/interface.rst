@@ -427,9 +427,9 @@ after its job has finished never touches the next job.
   for its last sweep. If a decision was success the job completes as
   success. Otherwise it completes with status aborted and the best hard
   decision of the job as the correction, with the job-wide minimum as best
-  U. When no sweep of the job has been decided yet (an abort during the
-  first two sweeps of plain BP), the job completes with status aborted, no
-  correction and best U zero. An abort that arrives after a pass has ended
+  U. When no sweep of the job has been decided yet (the abort ends the job at
+  the boundary of plain BP's first sweep), the job completes with status
+  aborted, no correction and best U zero. An abort that arrives after a pass has ended
   and before the first row of the next trial ends the job before that trial
   starts. The result header is sent within two iteration cycles (``2 *
   IC``) of the abort write.
