@@ -106,9 +106,10 @@ spare while it is still undecided. When its decision finds a new minimum,
 the spare and the slot of the level being built change places in the map,
 and the list of sweep k is kept with it. Otherwise the spare is free again.
 Because sweep k+2 already captures into the other spare while sweep k is
-decided, no capture overwrites a live base or an undecided sweep. Capture
-writes are held only when no spare is free, which happens only on tables of
-one or two rows.
+decided, no capture overwrites a live base or an undecided sweep. The first
+write-back of each sweep waits for the previous decision, which frees or
+swaps its spare in that cycle, so a spare is always free and capture writes
+are never held, on tables of any length.
 
 Level 0 is plain BP's best sweep. A trial at level d restores slot d, forces
 one candidate's prior to saturation against its base hard decision, and runs
@@ -141,8 +142,9 @@ The per-variable state stays in flops because every row touches up to
 Cycle budget
 ------------
 
-A sweep takes at most ``2W`` cycles (one stall per row) plus a fixed
-boundary slot, which gives IC in the interface specification. Restores
+A sweep takes at most ``2W + 1`` issue cycles (one stall per row and the
+hold of its first write-back) plus a fixed boundary slot, which gives IC in
+the interface specification. Restores
 overlap the first sweep of their trial. The window before each trial holds
 the parity-only pass of the previous phase, the list latency, the trial
 decision, pops and the candidate's prior read, and is at most IC. RC holds
