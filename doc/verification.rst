@@ -78,10 +78,21 @@ Reference model
 the priors and the syndrome. It follows the steps of the specification
 section "Decoding" in table order: the check-node update of steps 1 to 6 with
 saturation and normalization, fast and exact parities, late flips,
-unsatisfied-touch bits, flip histories, U and X, the stop rule with the
-parity-only pass, the job-wide minimum and best hard decision. The
-backtracking search is modelled with its levels, candidate ranking by count,
-LFSR key and index, forcing, push, pop, budget and forced-path exclusion.
+unsatisfied-touch bits set by the exact parity, flip histories, the
+parity-only pass after every phase that ends without success, and the stop
+rule that decides each sweep at the next boundary or at the end of the pass.
+Every minimum, the best hard decision, the level-0 base and each push use
+the exact count X. The backtracking search is modelled with its levels,
+candidate ranking by count, LFSR key and index, forcing, push, pop, budget
+and forced-path exclusion.
+
+``chv_search_ref`` (in ``chv_selftest.svh``) is a second form of the same
+job flow, written as a recursion over the levels. It judges each sweep as
+soon as the sweep ends: X from H e + s of the table, the candidates as the
+variables of the checks that e leaves unsatisfied, and the keys from the
+LFSR values that the next sweep or the pass will hold. It shares only the
+check-node arithmetic with ``chv_model``. The model self-test and every
+directed search test compare the two on every job.
 
 ``chv_code::check_pass`` reports the first fault of a table with its row and
 index in the order of the specification section "Check pass".
@@ -106,6 +117,10 @@ fields                     status, error code, correction bit, iterations,
                            equal to the model
 syndrome                   on success, H e equals the syndrome, computed from
                            the table without the model
+best U                     for every correction that is present (success,
+                           invalid, aborted), best U equals the weight of
+                           H e + s, computed from the committed table and the
+                           syndrome without the model
 framing                    ``TUSER`` equal to the header tag on every beat,
                            beat 1 bits [63:24] zero, ``ceil(N/64)``
                            correction beats, bits at or above N zero
@@ -175,12 +190,15 @@ Test                    Purpose
 ======================  ======================================================
 ``model_selftest``      model alone: check-pass faults on hand-made tables,
                         normalization values, LFSR period 65535, the
-                        check-node update against an independent form, and
+                        check-node update against an independent form,
                         decoding invariants on random codes (success implies
-                        H e = s, a zero syndrome with nonnegative priors ends
-                        in one sweep, trials within the budget), and a
-                        restore with no forced flip that continues the
-                        uninterrupted run
+                        H e = s, best U equal to the weight of H e + s for
+                        the returned correction, a zero syndrome with
+                        nonnegative priors ends in one sweep, trials within
+                        the budget, a plain-BP success unchanged by the
+                        search), the recursive form against the model on
+                        every job, and a restore with no forced flip that
+                        continues the uninterrupted run
 ``smoke``               one small code, four jobs
 ``zero_syndrome``       zero syndromes and nonnegative priors
 ``saturated_erasures``  erased priors (0) next to saturated priors
@@ -265,8 +283,10 @@ Test                       Checks                                               
 ``search_r2``              two-row tables whose level-0 sweep has every check   R2
                            satisfied at its update, a late flip and a final
                            hard decision that does not satisfy the syndrome.
-                           The model's first candidate list must hold a
-                           late-flipping variable, and the job runs trials
+                           Every candidate of the model's first list must lie
+                           on a check that the base leaves unsatisfied, the
+                           list must hold a late-flipping variable when K
+                           covers those checks, and the job runs trials
 ``search_r3``              a ranked candidate list (K of 6 or more) holding     R3
                            at least six offers of count 6 or more from the
                            same row
@@ -332,7 +352,52 @@ Test                       Checks                                               
                            record, ``CNT_CLEAR``, a read and a write issued in
                            the same cycle (the read returns the value before
                            the write)
+``exact_x1``               frozen cases. Plain BP: the level-0 base is a        X1
+                           sweep with X = 1 that has a check unsatisfied at
+                           its update and a late flip, an earlier sweep had
+                           no more checks unsatisfied at update plus late
+                           flips, and the job returns that sweep's hard
+                           decision with best U 1. Trials: a trial whose only
+                           sweep below U_d is its last one, which has a late
+                           flip and at least U_d checks unsatisfied at update
+                           plus late flips, and which pushes
+``exact_x2``               frozen cases on one-row and two-row tables: the      X2
+                           level-0 base is plain BP's next-to-last sweep and
+                           is restored by the first trial, or a trial pushes
+                           its next-to-last sweep and a later trial restores
+                           it
+``exact_x3``               on a table of 120 to 160 rows, job B aborted 4 to    X3
+                           W cycles after the last result beat of job A,
+                           whose correction is not zero. At least one abort
+                           must land in B's first sweep, and each such header
+                           must show status aborted, no correction and best
+                           U 0. Then aborts at W/6 steps across the last
+                           plain-BP sweeps and the pass of a job whose pass
+                           finds a new minimum, of which at least one must
+                           end with the pass's decision
+``exact_x4``               frozen depth-2 cases in which a level-1 trial ends   X4
+                           with X below U_0, the level is popped and a
+                           level-0 trial follows
+``exact_x5``               random search jobs on random tables and on a         X5
+                           one-row table, each compared with the recursive
+                           form, then 3 to 6 jobs found by the model that
+                           spend the whole budget, reach level depth - 1 and
+                           pop at least twice
 =========================  ===================================================  ========
+
+Every job of the ``exact_*`` tests is also decoded by ``chv_search_ref``, and
+the two model forms must agree. The frozen cases of ``exact_x1``,
+``exact_x2`` and ``exact_x4`` are in ``dv/tests/exact/<x1|x2|x4>.txt``. Each
+case gives the table, the priors, the syndrome and the job settings, and is
+legal in both builds (N at most 16, at most four checks of weight four per
+row, depth at most 2). The test reads the file, checks that the model still
+shows the case's shape, fails when it does not or when a category has no
+case, and runs the job on the block against the model. The cases were found
+by the same test run with ``+FIND=<n>``, which draws random small tables,
+priors, syndromes and jobs, keeps the first n cases of each category that
+the model shows, writes them to ``build/exact/<x1|x2|x4>.txt`` and runs
+them. Cases that the design before the exact count passed were left out of
+``x1.txt``.
 
 The restore property (a restore followed by a trial with no flip reproduces
 the uninterrupted run) is checked in the model self-test only. Posteriors,
@@ -398,6 +463,17 @@ The model takes the readings below where the specification leaves room.
 * A job whose decoding ends before an ``ABORT`` write takes effect (success,
   or the end of its last sweep or parity-only pass) is compared with the
   whole model run.
+* An aborted header gives the sweeps completed, which places the abort at
+  that sweep's boundary. When that sweep is the last of a phase, the header
+  cannot tell an abort that arrived before the boundary (no pass) from one
+  that arrived during the pass or before the next trial (the pass's decision
+  taken). The scoreboard then accepts either model run, and
+  ``exact_x3`` requires that the second is seen.
+* The specification names an abort "during the first two sweeps of plain
+  BP" as one that leaves no decided sweep. The model follows the rule that
+  the job ends at the first boundary after the write, after that boundary's
+  decisions, so only an abort that ends the job at the boundary after sweep
+  1 leaves no correction. The boundary after sweep 2 decides sweep 1.
 * The checks per row (``CPW``) are 16 in the large build and 4 in the small
   build. The shared header does not carry them, so the testbench sets them
   itself.
@@ -580,8 +656,8 @@ every result of both passes against the model. The counters are checked after
 each pass as in ``cases_plain``. The results are written in the
 ``cases_plain`` format to ``build/results/<case>_<label>_<build>_plain.txt``
 and ``build/results/<case>_<label>_<build>_search.txt``. The plain-BP outcome
-is taken from the search-off pass because, with the search on, the first
-trial takes the place of the parity-only pass after the last plain-BP sweep.
+is taken from the search-off pass, because with the search on a plain-BP
+failure is followed by trials that change the correction.
 
 =====================  ====================================================
 Setting                Value

@@ -196,6 +196,34 @@ class chv_directed_search extends chv_tests;
     if (found == 0) chv_log::error("no out-of-image case with a full budget and the maximum depth was found");
   endtask
 
+  // every candidate lies on a check that the base leaves unsatisfied, and a late flip that broke one is
+  // listed when K covers every variable of those checks
+  function bit list_follows_parity(chv_code code, chv_snapshot base, bit s[], int k, int late[$]);
+    bit out[];
+    bit on_unsatisfied[int];
+    bit hit = 0;
+    code.parity(base.e, s, out);
+    foreach (out[c])
+      if (out[c]) for (int i = 0; i < code.check_count[c]; i++) on_unsatisfied[code.check_var[code.check_start[c] + i]] = 1;
+    foreach (base.cands[i]) begin
+      if (!on_unsatisfied.exists(base.cands[i])) begin
+        chv_log::error($sformatf("model: candidate %0d touches no check that the base leaves unsatisfied",
+                                 base.cands[i]));
+        return 0;
+      end
+    end
+    if (base.cands.size() == 0) begin
+      chv_log::error("model: empty candidate list for a base that leaves checks unsatisfied");
+      return 0;
+    end
+    foreach (late[i]) foreach (base.cands[j]) if (late[i] == base.cands[j]) hit = 1;
+    if (!hit && k >= on_unsatisfied.num()) begin
+      chv_log::error("model: late-flipping variable missing from the first candidate list");
+      return 0;
+    end
+    return 1;
+  endfunction
+
   task automatic search_r2();
     int found = 0;
     name = "search_r2";
@@ -207,7 +235,6 @@ class chv_directed_search extends chv_tests;
       chv_expect exp;
       int prior[];
       bit s[];
-      bit hit;
       code.prepare();
       prior = new[code.n];
       foreach (prior[v]) prior[v] = chv_code_gen::pick(0, 62) - 31;
@@ -218,13 +245,7 @@ class chv_directed_search extends chv_tests;
       model = new(code);
       res = model.decode(job, prior, s);
       if (res.trials == 0 || res.first_fast != 0 || res.first_late.size() == 0 || res.first_satisfied) continue;
-      hit = 0;
-      foreach (res.first_late[i]) foreach (res.first_cands[j]) if (res.first_late[i] == res.first_cands[j]) hit = 1;
-      if (!hit) begin
-        chv_log::error($sformatf("model: late-flipping variable missing from the first candidate list (%s)",
-                                 job.describe()));
-        continue;
-      end
+      if (!list_follows_parity(code, model.level0, s, job.k, res.first_late)) continue;
       found++;
       chv_log::info($sformatf("R2 case: N %0d, level 0 at sweep %0d, late flips %p, candidates %p, %s", code.n,
                               res.first_sweep, res.first_late, res.first_cands, job.describe()));

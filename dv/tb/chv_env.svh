@@ -13,6 +13,7 @@ class chv_expect;
   int unsigned abort_cycle;
   bit check_bound;
   bit stalled;
+  bit abort_in_pass;
 endclass
 
 class chv_coverage;
@@ -143,6 +144,9 @@ class chv_env;
   bit stalled_now;
   int unsigned first_beat_cycle;
   int results_fd;
+  int bestu_checked;
+  chv_result last_got;
+  chv_result last_want;
 
   function new(virtual chv_ctl_if ctl, virtual chv_axil_if lvif, virtual chv_axi_if avif,
                virtual chv_synd_if svif, virtual chv_result_if rvif);
@@ -449,6 +453,15 @@ class chv_env;
         chv_model::trace = $test$plusargs("SEARCH_TRACE");
         want = exp.model.decode(exp.job, exp.prior, exp.synd, exp.abort_after);
         chv_model::trace = 0;
+        // the header cannot tell an abort before a phase's pass from one during it
+        if (exp.abort_after > 0 && want.abort_phase_end) begin
+          chv_result in_pass = exp.model.decode(exp.job, exp.prior, exp.synd, exp.abort_after, 1);
+          string probe[$];
+          if (got.compare(want, probe) != 0 && got.compare(in_pass, probe) == 0) begin
+            want = in_pass;
+            exp.abort_in_pass = 1;
+          end
+        end
       end
       model_sweeps += want.sweeps;
       model_slots += longint'(want.sweeps) * exp.code.edges;
@@ -463,18 +476,32 @@ class chv_env;
     else if (got.compare(want, lines) != 0)
       foreach (lines[i]) chv_log::error($sformatf("job %0d (%s): %s", exp.index, exp.job.describe(), lines[i]));
 
-    // success is checked against the table itself
-    if (got.status == ST_SUCCESS && exp.code != null && got.corr.size() == (exp.code.n + 63) / 64) begin
+    // success and best U are checked against the table itself
+    if (got.has_corr && exp.code != null && got.corr.size() == (exp.code.n + 63) / 64) begin
       bit e[];
+      bit out[];
+      int weight = 0;
       e = new[exp.code.n];
       foreach (e[v]) e[v] = got.corr_bit(v);
-      if (exp.synd.size() != exp.code.m || !exp.code.satisfies(e, exp.synd))
-        chv_log::error($sformatf("job %0d tag %0d: success but H e differs from the syndrome", exp.index, got.tag));
+      if (exp.synd.size() != exp.code.m) begin
+        chv_log::error($sformatf("job %0d tag %0d: no syndrome to check the correction against", exp.index, got.tag));
+      end else begin
+        exp.code.parity(e, exp.synd, out);
+        foreach (out[c]) weight += out[c];
+        if (got.status == ST_SUCCESS && weight != 0)
+          chv_log::error($sformatf("job %0d tag %0d: success but H e differs from the syndrome", exp.index, got.tag));
+        if (got.best_u != weight)
+          chv_log::error($sformatf("job %0d tag %0d: best U %0d, the correction leaves %0d checks unsatisfied",
+                                   exp.index, got.tag, got.best_u, weight));
+        bestu_checked++;
+      end
     end
     if (got.has_corr && exp.code != null && got.corr.size() > 0 && exp.code.n % 64 != 0)
       if (got.corr[got.corr.size() - 1] >> (exp.code.n % 64) != 0)
         chv_log::error($sformatf("job %0d tag %0d: correction bits at or above N are set", exp.index, got.tag));
 
+    last_got = got;
+    last_want = want;
     if (exp.check_bound) check_bound(exp);
     if (exp.abort_cycle != 0 && exp.code != null && first_beat_cycle > exp.abort_cycle &&
         first_beat_cycle - exp.abort_cycle > 2 * exp.code.ic())

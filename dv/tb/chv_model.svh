@@ -29,6 +29,16 @@ class chv_snapshot;
   int cands[$];
   int next;
   int pushed_by;
+
+  // the sweep that the state ends
+  int sweep;
+  int phase;
+  int step;
+  int base_u;
+  bit e[];
+  int fast;
+  int late;
+  int late_vars[$];
 endclass
 
 class chv_model;
@@ -58,11 +68,32 @@ class chv_model;
   int late_vars[$];
   int cands[$];
 
+  // job flow
+  chv_job job;
+  chv_result res;
+  bit search;
+  int sweeps;
+  int min_x;
+  bit best[];
+  int plain_min;
+  chv_snapshot level0;
+  int trial_min;
+  chv_snapshot trial_best;
+  bit in_plain;
+  int abort_after;
+  bit abort_in_pass;
+
   // statistics for coverage and targets
   int total_late;
   int total_slots;
   int total_sweeps;
   int strong_row_max;
+  int pushes;
+  int trial_base_u;
+  int trial_levels[$];
+  chv_snapshot pushed[$];
+  chv_snapshot decided[$];
+  bit keep_decided;
   static bit trace;
 
   function new(chv_code code);
@@ -187,18 +218,20 @@ class chv_model;
     strong_row_max = 0;
   endfunction
 
-  // one sweep over rows 0 to W-1
-  function void sweep(bit first, int norm_code, int window, bit want_offers);
+  // one sweep over rows 0 to W-1; a parity-only pass changes nothing but the touch bits
+  function void sweep(bit first, int norm_code, int window, bit want_offers, bit parity_only = 0);
     int p_in[MAX_WEIGHT];
     int p_out[MAX_WEIGHT];
     bit s_in[MAX_WEIGHT];
     bit s_out[MAX_WEIGHT];
-    sweep_u = 0;
     sweep_x = 0;
-    sweep_late = 0;
-    sweep_fast = 0;
     offers.delete();
-    late_vars.delete();
+    if (!parity_only) begin
+      sweep_u = 0;
+      sweep_late = 0;
+      sweep_fast = 0;
+      late_vars.delete();
+    end
 
     for (int r = 0; r < code.w; r++) begin
       bit [15:0] key_base = lfsr;
@@ -222,48 +255,61 @@ class chv_model;
           s_in[j] = sign[r * LANES + start + j];
           exact ^= hard[v];
         end
-
-        check_update(weight, p_in, first, min1n[c], min2n[c], pos[c], s_in, synd[c], norm_code,
-                     p_out, new1, new2, new_pos, s_out, fast);
-        min1n[c] = new1;
-        min2n[c] = new2;
-        pos[c] = new_pos;
-        sweep_fast += fast;
         sweep_x += exact;
+
+        if (!parity_only) begin
+          check_update(weight, p_in, first, min1n[c], min2n[c], pos[c], s_in, synd[c], norm_code,
+                       p_out, new1, new2, new_pos, s_out, fast);
+          min1n[c] = new1;
+          min2n[c] = new2;
+          pos[c] = new_pos;
+          sweep_fast += fast;
+        end
 
         for (int j = 0; j < weight; j++) begin
           int index = r * LANES + start + j;
           int v = code.slot[index];
-          bit hd_old = p_in[j] < 0;
-          bit hd_new = p_out[j] < 0;
-          bit late = !code.first_occ[index] && hd_new != hd_old;
-          sign[index] = s_out[j];
-          post[v] = p_out[j];
-          sweep_late += late;
-          if (late) late_vars.push_back(v);
-          touch[v] = (code.first_occ[index] ? 1'b0 : touch[v]) | fast | late;
+          bit hd_new = 0;
+          if (!parity_only) begin
+            bit hd_old = p_in[j] < 0;
+            bit late;
+            hd_new = p_out[j] < 0;
+            late = !code.first_occ[index] && hd_new != hd_old;
+            sign[index] = s_out[j];
+            post[v] = p_out[j];
+            sweep_late += late;
+            if (late) late_vars.push_back(v);
+          end
+          touch[v] = (code.first_occ[index] ? 1'b0 : touch[v]) | exact;
           if (code.last_occ[index]) begin
-            hist[v] = {hist[v][6:0], hd_new ^ hard[v]};
-            hard[v] = hd_new;
+            // the count is taken before this slot's history update
             if (want_offers && touch[v] && !forced.exists(v)) begin
               bit [15:0] key = key_base ^ 16'((start + j) * 16'h9E37);
               chv_offer offer = new(v, popcount(hist[v], window), int'(key), r);
               offers.push_back(offer);
             end
+            if (!parity_only) begin
+              hist[v] = {hist[v][6:0], hd_new ^ hard[v]};
+              hard[v] = hd_new;
+            end
           end
         end
       end
-      total_slots += code.row_active[r];
-      lfsr = lfsr_step(lfsr);
+      if (!parity_only) begin
+        total_slots += code.row_active[r];
+        lfsr = lfsr_step(lfsr);
+      end
     end
 
-    sweep_u = sweep_fast + sweep_late;
     all_offers = offers;
-    total_late += sweep_late;
-    total_sweeps++;
+    if (!parity_only) begin
+      sweep_u = sweep_fast + sweep_late;
+      total_late += sweep_late;
+      total_sweeps++;
+    end
   endfunction
 
-  // best K offers of the last sweep
+  // best K offers of the last sweep or pass
   function void rank_offers(int k);
     int row_strong[int];
     cands.delete();
@@ -301,66 +347,127 @@ class chv_model;
     sign = snap.sign;
   endfunction
 
-  // decode one job whose syndrome has arrived; abort_after > 0 ends it at that sweep
-  function chv_result decode(chv_job job, int job_prior[], bit job_synd[], int abort_after = 0);
-    chv_result res = new();
-    bit best[];
-    bit previous[];
-    bit search = job.search_on();
-    int min_u = 32'h7fffffff;
-    int k = 0;
-    bit previous_plain = 0;
-    bit done = 0;
-    chv_snapshot levels[$];
-    chv_snapshot level0;
+  // the sweep just completed, still undecided
+  function chv_snapshot capture(int step);
+    chv_snapshot snap;
+    if (search) begin
+      snap = save(0);
+      snap.cands.delete();
+    end else begin
+      snap = new();
+      snap.pushed_by = -1;
+    end
+    snap.sweep = sweeps;
+    snap.e = hard;
+    snap.fast = sweep_fast;
+    snap.late = sweep_late;
+    snap.late_vars = late_vars;
+    snap.phase = res.trials;
+    snap.step = step;
+    snap.base_u = in_plain ? -1 : trial_base_u;
+    return snap;
+  endfunction
 
+  // decision for the held sweep, on the exact count just evaluated
+  function void decide(chv_snapshot held);
+    held.u = sweep_x;
+    if (keep_decided) decided.push_back(held);
+    if (sweep_x < min_x) begin
+      min_x = sweep_x;
+      best = held.e;
+    end
+    if (!search) return;
+    if (in_plain) begin
+      if (sweep_x < plain_min) begin
+        plain_min = sweep_x;
+        rank_offers(job.k);
+        held.cands = cands;
+        level0 = held;
+        res.first_cands = cands;
+        res.first_sweep = held.sweep;
+        res.first_late = held.late_vars;
+        res.first_fast = held.fast;
+        res.first_satisfied = code.satisfies(held.e, synd);
+      end
+    end else if (sweep_x < trial_min) begin
+      trial_min = sweep_x;
+      rank_offers(job.k);
+      held.cands = cands;
+      trial_best = held;
+    end
+  endfunction
+
+  // plain BP or one trial with its pass, 1 when the job ended
+  function bit phase(int length);
+    chv_snapshot held = null;
+    for (int j = 1; j <= length; j++) begin
+      sweeps++;
+      sweep(in_plain && j == 1, job.norm, job.window, search);
+      if (j >= 2 && sweep_x == 0) begin
+        finish_success(held.e, in_plain ? sweeps - 1 : job.max_iter);
+        return 1;
+      end
+      if (sweep_u == 0) begin
+        finish_success(hard, in_plain ? sweeps : job.max_iter);
+        return 1;
+      end
+      if (j >= 2) decide(held);
+      if (abort_after == sweeps && !(abort_in_pass && j == length)) begin
+        finish_abort(j == length);
+        return 1;
+      end
+      held = capture(j);
+    end
+
+    res.parity_pass++;
+    sweep(0, job.norm, job.window, search, 1);
+    if (sweep_x == 0) begin
+      finish_success(held.e, job.max_iter);
+      return 1;
+    end
+    decide(held);
+    if (abort_after == sweeps) begin
+      finish_abort(1);
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  // decode one job whose syndrome has arrived; abort_after > 0 ends it at that sweep's boundary,
+  // or at the end of its pass when abort_in_pass is set and the sweep ends a phase
+  function chv_result decode(chv_job job, int job_prior[], bit job_synd[], int abort_after = 0,
+                             bit abort_in_pass = 0);
+    chv_snapshot levels[$];
+    this.job = job;
+    this.abort_after = abort_after;
+    this.abort_in_pass = abort_in_pass;
+    res = new();
     res.tag = job.tag;
     res.err = ERR_NONE;
     res.trials = 0;
     res.parity_pass = 0;
+    search = job.search_on();
+    sweeps = 0;
+    min_x = 32'h7fffffff;
+    plain_min = min_x;
+    level0 = null;
+    trial_best = null;
+    pushes = 0;
+    trial_levels.delete();
+    pushed.delete();
+    decided.delete();
     start_job(job, job_prior, job_synd);
     best = hard;
 
-    // plain BP
-    for (int it = 1; it <= job.max_iter && !done; it++) begin
-      previous = hard;
-      k++;
-      sweep(k == 1, job.norm, job.window, search);
-      if (k > 1 && sweep_x == 0) begin
-        finish_success(res, previous, previous_plain ? k - 1 : job.max_iter, k, job);
-        return res;
-      end
-      if (sweep_u == 0) begin
-        finish_success(res, hard, k, k, job);
-        return res;
-      end
-      if (sweep_u < min_u) begin
-        min_u = sweep_u;
-        best = hard;
-        if (search) begin
-          rank_offers(job.k);
-          level0 = save(sweep_u);
-          res.first_cands = cands;
-          res.first_sweep = k;
-          res.first_late = late_vars;
-          res.first_fast = sweep_fast;
-          res.first_satisfied = code.satisfies(hard, synd);
-        end
-      end
-      previous_plain = 1;
-      if (abort_after == k) begin
-        finish_abort(res, best, min_u, k, k, job);
-        return res;
-      end
-    end
+    in_plain = 1;
+    if (phase(job.max_iter)) return res;
+    in_plain = 0;
 
     // backtracking search
-    if (search && level0 != null && level0.cands.size() > 0) begin
+    if (search && level0 != null) begin
       levels.push_back(level0);
       while (1) begin
         chv_snapshot level;
-        chv_snapshot trial_best = null;
-        int trial_min;
         int variable;
         int f;
 
@@ -371,9 +478,10 @@ class chv_model;
         variable = level.cands[level.next];
         level.next++;
         res.trials++;
+        trial_levels.push_back(levels.size() - 1);
         if (trace)
           $display("model trial %0d: level %0d candidate %0d of %0d, variable %0d, sweep %0d", res.trials,
-                   levels.size() - 1, level.next, level.cands.size(), variable, k + 1);
+                   levels.size() - 1, level.next, level.cands.size(), variable, sweeps + 1);
 
         forced.delete();
         foreach (levels[i]) if (levels[i].pushed_by >= 0) forced[levels[i].pushed_by] = 1;
@@ -383,65 +491,33 @@ class chv_model;
         f = level.post[variable] < 0 ? MSG_MAX : -MSG_MAX;
         post[variable] = sat8(level.post[variable] + f - prior[variable]);
         trial_min = level.u;
-
-        for (int t = 1; t <= job.trial_iter; t++) begin
-          previous = hard;
-          k++;
-          sweep(0, job.norm, job.window, 1);
-          if (sweep_x == 0) begin
-            finish_success(res, previous, previous_plain ? k - 1 : job.max_iter, k, job);
-            return res;
-          end
-          if (sweep_u == 0) begin
-            finish_success(res, hard, job.max_iter, k, job);
-            return res;
-          end
-          previous_plain = 0;
-          if (sweep_u < min_u) begin
-            min_u = sweep_u;
-            best = hard;
-          end
-          if (sweep_u < trial_min) begin
-            trial_min = sweep_u;
-            rank_offers(job.k);
-            trial_best = save(sweep_u);
-          end
-          if (abort_after == k) begin
-            finish_abort(res, best, min_u, job.max_iter, k, job);
-            return res;
-          end
-        end
+        trial_base_u = level.u;
+        trial_best = null;
+        if (phase(job.trial_iter)) return res;
 
         if (trial_best != null && levels.size() < job.depth) begin
           trial_best.pushed_by = variable;
           levels.push_back(trial_best);
+          pushes++;
+          pushed.push_back(trial_best);
           if (trace)
-            $display("model push: level %0d with U %0d and %0d candidates", levels.size() - 1, trial_best.u,
-                     trial_best.cands.size());
+            $display("model push: level %0d with U %0d and %0d candidates, sweep %0d of the trial",
+                     levels.size() - 1, trial_best.u, trial_best.cands.size(), trial_best.step);
           if (levels.size() - 1 > res.deepest) res.deepest = levels.size() - 1;
         end
       end
     end
 
-    // parity-only pass of the last sweep
-    if (sweep_late > 0) begin
-      res.parity_pass = 1;
-      if (code.satisfies(hard, synd)) begin
-        finish_success(res, hard, job.max_iter, k, job);
-        return res;
-      end
-    end
-
     res.status = ST_INVALID;
     res.iterations = job.max_iter;
-    res.best_u = min_u;
-    res.sweeps = k;
+    res.best_u = min_x;
+    res.sweeps = sweeps;
     res.late_last = sweep_late;
     res.set_corr(best, code.n);
     return res;
   endfunction
 
-  function void finish_success(chv_result res, bit e[], int iterations, int sweeps, chv_job job);
+  function void finish_success(bit e[], int iterations);
     res.status = ST_SUCCESS;
     res.iterations = iterations;
     res.best_u = 0;
@@ -450,13 +526,21 @@ class chv_model;
     res.set_corr(e, code.n);
   endfunction
 
-  function void finish_abort(chv_result res, bit e[], int min_u, int iterations, int sweeps, chv_job job);
+  // no decided sweep leaves no correction
+  function void finish_abort(bit phase_end);
     res.status = ST_ABORTED;
-    res.iterations = iterations;
-    res.best_u = min_u;
+    res.iterations = in_plain ? sweeps : job.max_iter;
     res.sweeps = sweeps;
     res.late_last = sweep_late;
-    res.set_corr(e, code.n);
+    res.abort_phase_end = phase_end;
+    if (min_x == 32'h7fffffff) begin
+      res.best_u = 0;
+      res.has_corr = 0;
+      res.corr.delete();
+    end else begin
+      res.best_u = min_x;
+      res.set_corr(best, code.n);
+    end
   endfunction
 
   static function chv_result rejected(bit [7:0] tag, bit [7:0] err);

@@ -189,6 +189,17 @@ class chv_selftest;
     end
   endfunction
 
+  static function int unsatisfied(chv_code code, chv_result res, bit s[]);
+    bit e[];
+    bit out[];
+    int count = 0;
+    e = new[code.n];
+    foreach (e[v]) e[v] = res.corr_bit(v);
+    code.parity(e, s, out);
+    foreach (out[c]) count += out[c];
+    return count;
+  endfunction
+
   // decoding invariants on random codes
   static function void decode_cases(int count);
     int successes = 0;
@@ -248,6 +259,9 @@ class chv_selftest;
       end else if (res.status != ST_INVALID) begin
         chv_log::error("model status neither success nor invalid");
       end
+      if (res.has_corr && res.best_u != unsatisfied(code, res, s))
+        chv_log::error($sformatf("model best U %0d, the correction leaves %0d checks unsatisfied", res.best_u,
+                                 unsatisfied(code, res, s)));
       if (res.trials > job.budget || (!job.search_on() && res.trials != 0))
         chv_log::error($sformatf("model trials %0d over budget %0d", res.trials, job.budget));
       if (res.sweeps > job.max_iter + res.trials * job.trial_iter)
@@ -257,7 +271,7 @@ class chv_selftest;
       if (res.status == ST_INVALID && res.iterations != job.max_iter)
         chv_log::error("model invalid job with iterations below the limit");
 
-      // plain BP that succeeds is unchanged by the search
+      // plain BP that succeeds, also in its pass, is unchanged by the search
       if (job.search_on()) begin
         chv_job plain = new();
         plain.max_iter = job.max_iter;
@@ -266,15 +280,10 @@ class chv_selftest;
         plain.seed = job.seed;
         plain.tag = job.tag;
         res_off = model.decode(plain, prior, s);
-        // a parity-only pass success is instead found by the first trial's exact path
-        if (res_off.status == ST_SUCCESS && !res_off.parity_pass) begin
+        if (res_off.status == ST_SUCCESS) begin
           string lines[$];
-          if (res.compare(res_off, lines) != 0)
+          if (res.compare(res_off, lines) != 0 || res.trials != 0)
             chv_log::error($sformatf("search changed a plain-BP success: %s / %s", res.describe(), res_off.describe()));
-        end
-        if (res_off.status == ST_SUCCESS && res_off.parity_pass && res.trials > 0) begin
-          if (res.status != ST_SUCCESS || res.sweeps != job.max_iter + 1 || res.iterations != job.max_iter)
-            chv_log::error($sformatf("first trial missed the last plain sweep: %s", res.describe()));
         end
       end
 
@@ -362,52 +371,132 @@ class chv_selftest;
   endfunction
 endclass
 
-// recursive form of the job flow, to cross-check chv_model::decode
+// recursive form of the job flow, to cross-check chv_model::decode. Each sweep is judged as soon as it
+// ends, from H e + s of the table and the LFSR values that the next sweep or the pass will use, instead of
+// by the exact parities and offers of that next sweep.
 class chv_search_ref;
   chv_model model;
+  chv_code code;
   chv_job job;
   chv_result res;
   int sweeps;
-  int min_u;
+  int min_x;
   bit best[];
-  bit plain_last;
   int path[$];
+  int last_slot[];
 
   function new(chv_model model);
     this.model = model;
+    code = model.code;
   endfunction
 
-  // one sweep and its decision, returns 1 when the job ended
-  function bit step(bit plain);
-    bit previous[];
-    previous = model.hard;
-    sweeps++;
-    model.sweep(sweeps == 1, job.norm, job.window, job.search_on());
-    if (sweeps > 1 && model.sweep_x == 0) begin
-      res.status = ST_SUCCESS;
-      res.iterations = plain_last ? sweeps - 1 : job.max_iter;
-      res.set_corr(previous, model.code.n);
+  // count, then key, then lower index
+  static function bit ahead(int count_a, int key_a, int var_a, int count_b, int key_b, int var_b);
+    if (count_a != count_b) return count_a > count_b;
+    if (key_a != key_b) return key_a > key_b;
+    return var_a < var_b;
+  endfunction
+
+  // the sweep just ended: its exact count, its state and its list
+  function chv_snapshot judge(bit next_is_sweep);
+    chv_snapshot snap;
+    bit out[];
+    bit unsatisfied_var[];
+    bit [15:0] row_key[];
+    int counts[$];
+    int keys[$];
+    int vars[$];
+    int x = 0;
+
+    code.parity(model.hard, model.synd, out);
+    unsatisfied_var = new[code.n];
+    foreach (out[c]) begin
+      x += out[c];
+      if (out[c])
+        for (int i = 0; i < code.check_count[c]; i++) unsatisfied_var[code.check_var[code.check_start[c] + i]] = 1;
+    end
+
+    row_key = new[code.w];
+    row_key[0] = model.lfsr;
+    for (int r = 1; r < code.w; r++) row_key[r] = next_is_sweep ? chv_model::lfsr_step(row_key[r - 1]) : model.lfsr;
+
+    if (job.search_on()) begin
+      for (int v = 0; v < code.n; v++) begin
+        int at = last_slot[v];
+        if (at < 0 || !unsatisfied_var[v] || model.forced.exists(v)) continue;
+        counts.push_back(chv_model::popcount(model.hist[v], job.window));
+        keys.push_back(int'(row_key[at / LANES] ^ 16'((at % LANES) * 16'h9E37)));
+        vars.push_back(v);
+      end
+    end
+
+    snap = model.save(x);
+    snap.cands.delete();
+    snap.e = model.hard;
+    while (snap.cands.size() < job.k && vars.size() > 0) begin
+      int top = 0;
+      for (int i = 1; i < vars.size(); i++)
+        if (ahead(counts[i], keys[i], vars[i], counts[top], keys[top], vars[top])) top = i;
+      snap.cands.push_back(vars[top]);
+      counts.delete(top);
+      keys.delete(top);
+      vars.delete(top);
+    end
+    return snap;
+  endfunction
+
+  function void succeed(bit e[], int iterations);
+    res.status = ST_SUCCESS;
+    res.iterations = iterations;
+    res.best_u = 0;
+    res.set_corr(e, code.n);
+  endfunction
+
+  // one phase; found is the sweep that beats the running minimum last
+  function bit phase(bit plain, int length, int start_min, output chv_snapshot found);
+    chv_snapshot previous = null;
+    int running = start_min;
+    found = null;
+    for (int j = 1; j <= length; j++) begin
+      sweeps++;
+      model.sweep(plain && j == 1, job.norm, job.window, 0);
+      if (previous != null && previous.u == 0) begin
+        succeed(previous.e, plain ? sweeps - 1 : job.max_iter);
+        return 1;
+      end
+      if (model.sweep_fast == 0 && model.sweep_late == 0) begin
+        succeed(model.hard, plain ? sweeps : job.max_iter);
+        return 1;
+      end
+      if (previous != null) begin
+        if (previous.u < min_x) begin
+          min_x = previous.u;
+          best = previous.e;
+        end
+        if (previous.u < running) begin
+          running = previous.u;
+          found = previous;
+        end
+      end
+      previous = judge(j < length);
+    end
+    if (previous.u == 0) begin
+      succeed(previous.e, job.max_iter);
       return 1;
     end
-    if (model.sweep_u == 0) begin
-      res.status = ST_SUCCESS;
-      res.iterations = plain ? sweeps : job.max_iter;
-      res.set_corr(model.hard, model.code.n);
-      return 1;
+    if (previous.u < min_x) begin
+      min_x = previous.u;
+      best = previous.e;
     end
-    if (model.sweep_u < min_u) begin
-      min_u = model.sweep_u;
-      best = model.hard;
-    end
-    plain_last = plain;
+    if (previous.u < running) found = previous;
     return 0;
   endfunction
 
   function bit explore(chv_snapshot base, int level);
-    foreach (base.cands[c]) begin
-      int variable = base.cands[c];
-      int trial_min = base.u;
-      chv_snapshot pushed = null;
+    while (base.next < base.cands.size()) begin
+      int variable = base.cands[base.next];
+      chv_snapshot pushed;
+      base.next++;
       if (res.trials >= job.budget) return 0;
       res.trials++;
       model.forced.delete();
@@ -416,62 +505,44 @@ class chv_search_ref;
       model.restore(base);
       model.post[variable] = chv_model::sat8(base.post[variable] + (base.post[variable] < 0 ? 31 : -31) -
                                              model.prior[variable]);
-      for (int t = 0; t < job.trial_iter; t++) begin
-        if (step(0)) return 1;
-        if (model.sweep_u < trial_min) begin
-          trial_min = model.sweep_u;
-          model.rank_offers(job.k);
-          pushed = model.save(model.sweep_u);
-        end
-      end
+      if (phase(0, job.trial_iter, base.u, pushed)) return 1;
       if (pushed != null && level + 1 < job.depth) begin
-        bit found;
+        bit ended;
+        if (level + 1 > res.deepest) res.deepest = level + 1;
         path.push_back(variable);
-        found = explore(pushed, level + 1);
+        ended = explore(pushed, level + 1);
         void'(path.pop_back());
-        if (found) return 1;
+        if (ended) return 1;
       end
     end
     return 0;
   endfunction
 
   function chv_result run(chv_job job, int prior[], bit synd[]);
-    chv_snapshot level0 = null;
+    chv_snapshot level0;
     this.job = job;
     res = new();
     res.tag = job.tag;
     res.trials = 0;
     sweeps = 0;
-    min_u = 1 << 30;
-    plain_last = 0;
+    min_x = 1 << 30;
     path.delete();
+    last_slot = new[code.n];
+    foreach (last_slot[v]) last_slot[v] = -1;
+    for (int index = 0; index < code.w * LANES; index++)
+      if (code.last_occ[index]) last_slot[code.slot[index]] = index;
     model.start_job(job, prior, synd);
-    for (int i = 0; i < job.max_iter; i++) begin
-      int old_min = min_u;
-      if (step(1)) begin
-        res.sweeps = sweeps;
-        return res;
-      end
-      if (job.search_on() && min_u < old_min) begin
-        model.rank_offers(job.k);
-        level0 = model.save(min_u);
-      end
-    end
-    if (job.search_on() && level0 != null && explore(level0, 0)) begin
+    best = model.hard;
+    if (phase(1, job.max_iter, 1 << 30, level0) ||
+        (job.search_on() && level0 != null && explore(level0, 0))) begin
       res.sweeps = sweeps;
-      return res;
-    end
-    res.sweeps = sweeps;
-    if (model.sweep_late > 0 && model.code.satisfies(model.hard, synd)) begin
-      res.status = ST_SUCCESS;
-      res.iterations = job.max_iter;
-      res.set_corr(model.hard, model.code.n);
       return res;
     end
     res.status = ST_INVALID;
     res.iterations = job.max_iter;
-    res.best_u = min_u;
-    res.set_corr(best, model.code.n);
+    res.best_u = min_x;
+    res.sweeps = sweeps;
+    res.set_corr(best, code.n);
     return res;
   endfunction
 endclass

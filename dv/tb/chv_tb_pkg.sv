@@ -74,5 +74,6 @@ package chv_tb_pkg;
   `include "chv_directed_search.svh"
   `include "chv_directed_ports.svh"
   `include "chv_tests_search.svh"
+  `include "chv_directed_exact.svh"
 
 endpackage

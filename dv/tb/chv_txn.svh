@@ -69,6 +69,7 @@ class chv_result;
   int parity_pass;
   int late_last;
   int deepest;
+  bit abort_phase_end;
   int first_cands[$];
   int first_sweep;
   int first_late[$];

@@ -151,6 +151,7 @@ module tb_top;
       "worst_packing": tests.worst_packing();
       "reset_ports": tests.reset_ports();
       "register_map": tests.register_map();
+      "exact_x1", "exact_x2", "exact_x3", "exact_x4", "exact_x5": chv_directed_exact::run(env, name);
       default: chv_log::error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -194,7 +195,8 @@ module tb_top;
     if (dut.u_top_sva.failures != 0)
       chv_log::error($sformatf("%0d port assertions failed", dut.u_top_sva.failures));
     env.cov.report();
-    $display("results %0d, worst cycle-bound use %0.3f", env.results, env.worst_bound);
+    $display("results %0d, worst cycle-bound use %0.3f, best U checked on %0d corrections", env.results,
+             env.worst_bound, env.bestu_checked);
     if (chv_log::errors == 0) begin
       $display("TEST PASSED");
       $finish;
