@@ -195,8 +195,9 @@ module tb_top;
     if (dut.u_top_sva.failures != 0)
       chv_log::error($sformatf("%0d port assertions failed", dut.u_top_sva.failures));
     env.cov.report();
-    $display("results %0d, worst cycle-bound use %0.3f, best U checked on %0d corrections", env.results,
-             env.worst_bound, env.bestu_checked);
+    $display("results %0d, worst cycle-bound use %0.3f", env.results, env.worst_bound);
+
+    $display("best U checked on %0d corrections", env.bestu_checked);
     if (chv_log::errors == 0) begin
       $display("TEST PASSED");
       $finish;
