@@ -129,7 +129,10 @@ order                      one packet per job, in submission order, none
 cycle bound                the bound of the specification section "Cycle
                            bound", from the latest of the submit, the last
                            syndrome beat and the previous result's last beat,
-                           less the cycles with ``m_axis`` stalled
+                           less the cycles with ``m_axis`` stalled. IC and RC
+                           are computed in ``chv_code`` from W, N, ``LANES``
+                           and ``SNAPSHOTS``, and the trials started T from
+                           the model, not from the header
 counters                   ``CNT_JOBS`` and ``CNT_FAILED`` equal to the jobs
                            and failures of a case, ``PERF_SWEEPS`` equal to
                            the sum of the jobs' sweeps, ``PERF_SLOTS`` equal

@@ -283,10 +283,11 @@ class chv_code;
   endfunction
 
   function int ic();
-    return 2 * w + IC_FIXED;
+    return 2 * w + 22 + SNAPSHOTS;
   endfunction
 
-  function int rc();
-    return (n + LANES - 1) / LANES + w + 2 + (n + 63) / 64 + RC_FIXED;
+  // one restore window of IC for every trial started
+  function int rc(int trials);
+    return (n + LANES - 1) / LANES + trials * ic() + (w + 21 + SNAPSHOTS) + 1 + (n + 63) / 64 + 4;
   endfunction
 endclass

@@ -502,7 +502,7 @@ class chv_env;
 
     last_got = got;
     last_want = want;
-    if (exp.check_bound) check_bound(exp);
+    if (exp.check_bound) check_bound(exp, want.trials);
     if (exp.abort_cycle != 0 && exp.code != null && first_beat_cycle > exp.abort_cycle &&
         first_beat_cycle - exp.abort_cycle > 2 * exp.code.ic())
       chv_log::error($sformatf("job %0d tag %0d: aborted header %0d cycles after the abort write, limit %0d",
@@ -516,7 +516,8 @@ class chv_env;
     last_result_stalls = ctl.stalls;
   endfunction
 
-  function void check_bound(chv_expect exp);
+  // trials started come from the model, not from the header
+  function void check_bound(chv_expect exp, int trials);
     int unsigned start = exp.submit_cycle;
     int unsigned start_stalls = exp.submit_stalls;
     longint bound;
@@ -531,7 +532,8 @@ class chv_env;
       start = last_result_cycle;
       start_stalls = last_result_stalls;
     end
-    bound = longint'(exp.job.max_iter + exp.job.budget * exp.job.trial_iter) * bound_code.ic() + bound_code.rc();
+    bound = longint'(exp.job.max_iter + exp.job.budget * exp.job.trial_iter) * bound_code.ic() +
+            bound_code.rc(trials);
     elapsed = longint'(ctl.cycle - start) - longint'(ctl.stalls - start_stalls);
     if (real'(elapsed) / real'(bound) > worst_bound) worst_bound = real'(elapsed) / real'(bound);
     if (elapsed > bound) begin

@@ -13,8 +13,6 @@ package chv_tb_pkg;
   localparam int MAX_WEIGHT = `CHV_MAX_WEIGHT;
   localparam int MSG_MAX = `CHV_MSG_MAX;
   localparam int POST_MAX = `CHV_POST_MAX;
-  localparam int IC_FIXED = `CHV_IC_FIXED;
-  localparam int RC_FIXED = `CHV_RC_FIXED;
   localparam int JOBQ_DEPTH = `CHV_JOBQ_DEPTH;
   localparam int COMPLQ_DEPTH = `CHV_COMPLQ_DEPTH;
 
