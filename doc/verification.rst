@@ -472,6 +472,9 @@ The model takes the readings below where the specification leaves room.
   that arrived during the pass or before the next trial (the pass's decision
   taken). The scoreboard then accepts either model run, and
   ``exact_x3`` requires that the second is seen.
+* The candidate of a trial counts as forced on the current path through the
+  pass that follows the trial's last sweep, so it does not offer in that
+  pass.
 * The specification names an abort "during the first two sweeps of plain
   BP" as one that leaves no decided sweep. The model follows the rule that
   the job ends at the first boundary after the write, after that boundary's
@@ -699,24 +702,26 @@ logical failure            rate with the search not above the rate without
 
 Every job of the 500 in each file is run in both builds. The logical rates
 are per job. The last column counts the resolved jobs whose correction
-satisfies the syndrome but leaves a logical error.
+satisfies the syndrome but leaves a logical error. The figures below were
+measured with the exact-count RTL.
 
 ========  =====  =====  ========  ========  ========  =======  =====  =======
 Case      Label  Build  Failures  Resolved  Fraction  Without  With   Logical
 ========  =====  =====  ========  ========  ========  =======  =====  =======
-bb72_r2   p010   large  23        22        0.957     0.048    0.028  12
-bb72_r2   p010   small  23        22        0.957     0.048    0.030  13
-bb72_r2   p020   large  74        71        0.959     0.166    0.096  36
-bb72_r2   p020   small  74        70        0.946     0.166    0.092  33
-bb144_r2  p008   large  32        32        1.000     0.064    0.028  14
-bb144_r2  p008   small  32        32        1.000     0.064    0.030  15
-bb144_r2  p015   large  74        69        0.932     0.148    0.074  32
-bb144_r2  p015   small  74        69        0.932     0.148    0.072  31
+bb72_r2   p010   large  23        22        0.957     0.048    0.026  11
+bb72_r2   p010   small  23        22        0.957     0.048    0.034  15
+bb72_r2   p020   large  74        73        0.986     0.166    0.102  41
+bb72_r2   p020   small  74        74        1.000     0.166    0.092  37
+bb144_r2  p008   large  32        32        1.000     0.064    0.034  17
+bb144_r2  p008   small  32        32        1.000     0.064    0.034  17
+bb144_r2  p015   large  74        72        0.973     0.148    0.080  38
+bb144_r2  p015   small  74        70        0.946     0.148    0.078  35
 ========  =====  =====  ========  ========  ========  =======  =====  =======
 
-Both targets are met in every file. Note that about half of the resolved
-jobs (44 % to 59 %) end with a logical error, so the logical failure rate
-falls by less than the resolution fraction suggests.
+Both targets are met in every file, and the search changed no plain-BP
+success. Note that about half of the resolved jobs (50 % to 68 %) end with a
+logical error, so the logical failure rate falls by less than the
+resolution fraction suggests.
 
 Code coverage
 -------------
