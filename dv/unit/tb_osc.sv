@@ -37,6 +37,7 @@ module tb_osc;
   logic [      SNAPSHOTS-1:0] forced_mask = '0;
   logic [SNAPSHOTS*VAR_W-1:0] forced_var = '0;
   logic                       os_valid = 1'b0;
+  logic                       os_parity = 1'b0;
   logic                       os_first_row = 1'b0;
   logic                       os_last_row = 1'b0;
   logic [          LANES-1:0] os_offer = '0;
@@ -64,6 +65,7 @@ module tb_osc;
       .forced_mask   (forced_mask),
       .forced_var    (forced_var),
       .os_valid      (os_valid),
+      .os_parity     (os_parity),
       .os_first_row  (os_first_row),
       .os_last_row   (os_last_row),
       .os_offer      (os_offer),
@@ -192,6 +194,7 @@ module tb_osc;
   // idle cycle with noise on the data lines
   task automatic idle();
     os_valid       = 1'b0;
+    os_parity      = $urandom_range(1);
     os_first_row   = $urandom_range(1);
     os_last_row    = $urandom_range(1);
     os_offer       = {LANES{$urandom()}};
@@ -217,11 +220,12 @@ module tb_osc;
     return var_index;
   endfunction
 
-  // one row, offers[lane] < 0 for a lane without an offer
-  task automatic send_row(bit first, bit last, int offers[LANES], int counts[LANES]);
+  // one row, offers[lane] < 0 for a lane without an offer; pass rows hold the LFSR
+  task automatic send_row(bit first, bit last, int offers[LANES], int counts[LANES], bit parity = 0);
     offer_t offer;
 
     os_valid     = 1'b1;
+    os_parity    = parity;
     os_first_row = first;
     os_last_row  = last;
     seed_load    = 1'b0;
@@ -240,13 +244,13 @@ module tb_osc;
         end
       end
     end
-    model_lfsr = lfsr_next(model_lfsr);
+    if (!parity) model_lfsr = lfsr_next(model_lfsr);
     if (last) close_sweep();
     tick();
   endtask
 
   // random sweep, forced variables drawn from the sweep's own offers
-  task automatic random_sweep(int rows, int density, int max_count, int gap_percent);
+  task automatic random_sweep(int rows, int density, int max_count, int gap_percent, bit parity = 0);
     int offers[LANES];
     int counts[LANES];
     int picked[$];
@@ -268,7 +272,7 @@ module tb_osc;
         end
       end
 
-      send_row(row == 0, row == rows - 1, offers, counts);
+      send_row(row == 0, row == rows - 1, offers, counts, parity);
       while ($urandom_range(99) < gap_percent) idle();
     end
   endtask
@@ -278,15 +282,16 @@ module tb_osc;
     load_seed($urandom_range(3) == 0 ? 0 : $urandom_range(16'hFFFF));
     repeat ($urandom_range(3)) idle();
     for (int sweep = 0; sweep < sweeps; sweep++) begin
+      bit pass = $urandom_range(3) == 0;
       case ($urandom_range(
           5
       ))
-        0: random_sweep($urandom_range(3, 1), 90, HIST, 0);
-        1: random_sweep($urandom_range(12, 1), 10, 2, 20);
-        2: random_sweep($urandom_range(8, 1), 40, HIST, 0);
-        3: random_sweep($urandom_range(6, 1), 0, HIST, 10);
-        4: random_sweep($urandom_range(3, 1), 3, HIST, 10);
-        default: random_sweep($urandom_range(20, 1), 25, HIST, 30);
+        0: random_sweep($urandom_range(3, 1), 90, HIST, 0, pass);
+        1: random_sweep($urandom_range(12, 1), 10, 2, 20, pass);
+        2: random_sweep($urandom_range(8, 1), 40, HIST, 0, pass);
+        3: random_sweep($urandom_range(6, 1), 0, HIST, 10, pass);
+        4: random_sweep($urandom_range(3, 1), 3, HIST, 10, pass);
+        default: random_sweep($urandom_range(20, 1), 25, HIST, 30, pass);
       endcase
     end
   endtask
