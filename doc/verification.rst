@@ -86,13 +86,15 @@ the exact count X. The backtracking search is modelled with its levels,
 candidate ranking by count, LFSR key and index, forcing, push, pop, budget
 and forced-path exclusion.
 
-``chv_search_ref`` (in ``chv_selftest.svh``) is a second form of the same
-job flow, written as a recursion over the levels. It judges each sweep as
-soon as the sweep ends: X from H e + s of the table, the candidates as the
-variables of the checks that e leaves unsatisfied, and the keys from the
-LFSR values that the next sweep or the pass will hold. It shares only the
-check-node arithmetic with ``chv_model``. The model self-test and every
-directed search test compare the two on every job.
+``chv_search_ref`` (in ``chv_selftest.svh``) is a second form of the same job
+flow, written as a recursion over the levels. It judges each sweep as soon as
+the sweep ends: X from H e + s of the table, the candidates as the variables
+of the checks that e leaves unsatisfied, and the keys from the LFSR values
+that the next sweep or the pass will hold. It calls the sweep of
+``chv_model`` for the check-node updates, the fast parities, the late flips
+and the history, and shares none of the decisions, the exact count, the touch
+bits or the offers. The model self-test and every directed search test
+compare the two on every job.
 
 ``chv_code::check_pass`` reports the first fault of a table with its row and
 index in the order of the specification section "Check pass".
@@ -404,10 +406,11 @@ them. Cases that the design before the exact count passed were left out of
 
 The restore property (a restore followed by a trial with no flip reproduces
 the uninterrupted run) is checked in the model self-test only. Posteriors,
-check states, U and hard decisions must match for three sweeps, and X from
-the second sweep on, because the first sweep after a restore evaluates the
-hard decision of the sweep before it. The ports cannot show it, because
-every trial forces a flip.
+check states, the counts of checks unsatisfied at update and of late flips
+and the hard decisions must match for three sweeps, and X from the second
+sweep on, because the first sweep after a restore evaluates the hard decision
+of the sweep before it. The ports cannot show it, because every trial forces
+a flip.
 
 Targets
 -------
