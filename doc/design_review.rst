@@ -26,16 +26,17 @@ First review
        invalid.
      - high
      - Exact stop rule. Sweep k+1 evaluates every check on sweep k's final
-       hard decisions, and a parity-only pass follows a last sweep with a
-       late flip. The floating-point reference tests H e = s after every
-       sweep.
+       hard decisions, and a parity-only pass follows the last sweep of
+       every phase that ends without success. The floating-point reference
+       tests H e = s after every sweep.
      - ``late_flip_r1``, ``random_plain``, ``cases_plain``
    * - R2
      - Every check is satisfied at its update but a late flip breaks one. U
        was 0, so no trial could lower it and the candidate list was empty.
      - high
-     - U counts checks unsatisfied at their update plus late flips, and a
-       late flip marks its variable as touching an unsatisfied check.
+     - First fixed by counting late flips into U. Since the revision below
+       the count is exact (X1), so U = 1 here and every variable of the
+       broken check is marked as touching it.
      - ``late_flip_r2``, ``search_r2``
    * - R3
      - Six strong oscillators end in one row, and a per-row cap of four
@@ -128,10 +129,10 @@ Second review
      - U counts a check that a later late flip fixes, so a better sweep may
        not be captured or returned.
      - medium
-     - None. U stays an upper bound on the unsatisfied count that is zero
-       only for a satisfying sweep. The case is open and listed as a known
-       issue.
-     - none
+     - Fixed by the revision below (X1). Every sweep is decided on its
+       exact count one sweep late.
+     - ``exact_x1``, best U checked against the weight of H e + s for every
+       returned correction
    * - S4
      - A packet arriving before its job's submit was drained and the job
        hung.
@@ -145,3 +146,74 @@ Second review
      - The abort write carries the job's tag and acts only on a job with that
        tag.
      - ``abort_race``
+
+Revision: exact unsatisfied count
+---------------------------------
+
+The first implementation ordered snapshots, minima and the search by an
+upper bound on the unsatisfied count (S3). The architecture was revised so
+that every sweep is decided on its exact count X, the weight of H e + s, when
+the next sweep's exact path or a parity-only pass has evaluated it. A
+reviewer who had no part in the revision worked cases through the revised
+plan, and the findings X2 to X5 were fixed in it before the RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 8 32 23
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - X1
+     - Sweep 5 leaves two checks unsatisfied. In sweep 6 one check fails at
+       its update and a later late flip repairs it, so only one check stays
+       unsatisfied, but the upper bound reads 3. Sweep 6 is neither captured
+       nor returned, and a trial of the same shape never pushes.
+     - high
+     - Every decision uses X from the next sweep or the pass. Capture into
+       a spare that is kept on a new minimum, touch marks from exact
+       parities, best U is the exact count.
+     - ``exact_x1`` (plain-BP base with best U 1, trials that push through
+       a late flip in their last sweep), best U check in the scoreboard
+   * - X2
+     - The pass, or sweep k+2, issues right behind the sweep that decides
+       sweep k. Its first capture writes land in the slot that still holds
+       undecided sweep k, so the base mixes rows of two sweeps.
+     - high
+     - Two spares used in turn, written at write-back. The decision frees
+       or swaps its spare in the cycle the next sweep's first row writes.
+       An assertion checks that no capture writes a level slot or an
+       undecided spare, and a proof checks the slot map.
+     - ``exact_x2`` (new minimum at the next-to-last sweep of plain BP and
+       of a trial, one-row and two-row tables), slot-map proof, restore
+       check in the scoreboard
+   * - X3
+     - A job aborted in its first sweep returns the previous job's
+       correction under its own tag, because the output buffer still holds
+       it.
+     - high
+     - An abort returns the job's best decided hard decision, or no
+       correction and best U zero when no sweep was decided.
+     - ``exact_x3`` (abort in sweep 1 after a job with a nonzero
+       correction, aborts stepped across the last sweeps and the pass)
+   * - X4
+     - After a pop, the first sweep of a level-0 trial decides the popped
+       branch's last state again as its own minimum and pushes an unrelated
+       spare with another branch's list.
+     - high
+     - The first sweep of every phase discards its count, offers and list.
+     - ``exact_x4`` (depth 2, a level-1 branch ends below the level-0
+       trials that follow its pop)
+   * - X5
+     - The candidate rule still marked touches by fast parity and late
+       flips, and the bound still assumed free restores.
+     - medium
+     - Touch by exact parity on the previous sweep's decisions, offers with
+       the count before the history shift. The restore window is bounded
+       by IC and RC counts one window per trial.
+     - ``exact_x5`` (random search jobs, one-row tables, full-budget jobs
+       with deep pops), the cycle bound on every job, restore windows
+       checked against IC
+
