@@ -439,7 +439,10 @@ sweep j + 1, or during the pass after sweep j, belongs to sweep j.
 ``chv_bt_decide`` keeps a queue of list saves in summary order, one entry
 per summary, marked when that summary's decision kept its spare. The list
 that arrives for a marked entry is written to the level being built. Lists
-of first sweeps and of sweeps that are not kept are dropped. ``seed_load``
+of first sweeps and of sweeps that are not kept are dropped. A job start
+clears the marks but not the entries, because the list of the summary that
+ended the previous job can arrive after the next job has started. That list
+then meets its own unmarked entry and is dropped. ``seed_load``
 loads the LFSR at job start. ``forced_mask`` and ``forced_var`` hold the
 candidates forced on the current path and are stable during a sweep and its
 pass.

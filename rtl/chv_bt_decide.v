@@ -189,17 +189,24 @@ module chv_bt_decide #(
   assign saves_done = (save_count_reg == {SAVES_W{1'b0}});
   assign save_en = list_valid & ~saves_done & save_bits_reg[0];
 
+  // The count is not cleared at job start. A list of the previous job can still be on its way
+  // then, and it must meet its own entry, unmarked, so that it is dropped and no save slips.
   always @(posedge clk) begin
-    if (!rst_n || job_start) begin
+    if (!rst_n) begin
       save_bits_reg  <= {SAVES{1'b0}};
       save_count_reg <= {SAVES_W{1'b0}};
-    end else if (list_valid && !saves_done) begin
-      save_bits_reg  <= (save_bits_reg >> 1) |
-          ({{(SAVES - 1) {1'b0}}, keep} << (save_count_reg - 1'b1));
-      save_count_reg <= save_count_reg - 1'b1 + {{(SAVES_W - 1) {1'b0}}, summary};
-    end else if (summary) begin
-      save_bits_reg  <= save_bits_reg | ({{(SAVES - 1) {1'b0}}, keep} << save_count_reg);
-      save_count_reg <= save_count_reg + 1'b1;
+    end else begin
+      if (list_valid && !saves_done) begin
+        save_bits_reg  <= (save_bits_reg >> 1) |
+            ({{(SAVES - 1) {1'b0}}, keep} << (save_count_reg - 1'b1));
+        save_count_reg <= save_count_reg - 1'b1 + {{(SAVES_W - 1) {1'b0}}, summary};
+      end else if (summary) begin
+        save_bits_reg  <= save_bits_reg | ({{(SAVES - 1) {1'b0}}, keep} << save_count_reg);
+        save_count_reg <= save_count_reg + 1'b1;
+      end
+      if (job_start) begin
+        save_bits_reg <= {SAVES{1'b0}};
+      end
     end
   end
 

@@ -84,6 +84,7 @@ module chv_bt_sva #(
     input                            search_busy,
     input [              SNAP_W-1:0] level,
     input                            list_valid,
+    input                            save_en,
     input [                     2:0] saves_owed
 );
   // checks that look back a cycle start two edges after reset release, since
@@ -179,6 +180,19 @@ module chv_bt_sva #(
       boundary_cycles <= 0;
     end else begin
       boundary_cycles <= boundary_cycles + 1;
+    end
+  end
+
+  // lists of the previous job still owed at a job start
+  int unsigned stale_lists;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stale_lists <= 0;
+    end else if (job_start) begin
+      stale_lists <= saves_owed - (list_valid && saves_owed != 0);
+    end else if (list_valid && stale_lists != 0) begin
+      stale_lists <= stale_lists - 1;
     end
   end
 
@@ -421,9 +435,12 @@ module chv_bt_sva #(
   boundary_fits_restore_window :
   assert property (@(posedge clk) disable iff (!rst_n) boundary_cycles <= 9 + SNAPSHOTS);
 
+  // also across a job start, when a list of the ended job may still be on its way
   saves_in_step :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      list_valid && run_decoding |-> saves_owed != 0);
+  assert property (@(posedge clk) disable iff (!rst_n) list_valid |-> saves_owed != 0);
+
+  stale_list_never_saved :
+  assert property (@(posedge clk) disable iff (!rst_n) save_en && !job_start |-> stale_lists == 0);
 
   saves_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) saves_owed <= 4);
@@ -609,5 +626,6 @@ bind chv_bt chv_bt_sva #(
     .search_busy   (u_search.state_reg != 0),
     .level         (u_search.top_reg),
     .list_valid    (list_valid),
+    .save_en       (save_en),
     .saves_owed    (u_decide.save_count_reg)
 );
