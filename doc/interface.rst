@@ -673,7 +673,7 @@ started and ``ceil`` rounding up. The iteration cycle count and the restore
 and fixed term are::
 
    IC = 2 * W + 22 + S
-   RC = ceil(N / LANES) + T * IC + (W + 21 + S) + 1 + ceil(N / 64) + 4
+   RC = ceil(N / LANES) + T * IC + (W + 22 + S) + 1 + ceil(N / 64) + 4
 
 Every job completes within ``(maximum iterations + budget * trial iterations)
 * IC + RC`` cycles, counted from the latest of the cycle its submit write is
@@ -684,10 +684,19 @@ cycle in which ``m_axis_tvalid`` is high and ``m_axis_tready`` low.
 The terms come from the following latencies. A sweep takes at most 2W + 1
 issue cycles, because each of its W rows stalls at most one cycle behind its
 producer and the hold of the next sweep's first row at WB stops the issue for
-one cycle. The summary of a
-sweep follows the issue of its last row by 6 cycles, plus one if that row
-stalls in RD and one if it waits behind its own sweep's held first row
-(tables of up to three rows).
+one cycle.
+
+The summary of a parity-only pass follows the issue of its last row by
+exactly 6 cycles. The summary of a sweep follows it by 6 + e cycles, where
+the extra drain e is at most 3. The last row loses one cycle when the row
+ahead of it stalls in RD while it waits in DE, one when the first row of its
+own sweep is held at WB in front of it (tables of up to four rows), and one
+when it stalls in RD itself. With W = 1 the row ahead is the previous
+sweep's row, and the one row reaches WB in the cycle of the previous
+summary, so it is never held and e is at most 2.
+
+Every span in the table below is a plain difference of cycle numbers, so a
+span from cycle a to cycle b is b - a cycles long.
 
 =============================  ==============  ====================================
 Step                           Cycles          Contents
@@ -695,8 +704,10 @@ Step                           Cycles          Contents
 start                          at most 2       reference event to job start
 initialization                 ceil(N/LANES)   one bank row a cycle, then the
                                + 1             first row is issued
-sweep                          at most 2W + 1  issue of its rows, stalls and hold
-restore window                 W + 22 + e + p  from the issue of a phase's last
+sweep                          at most 2W + 1  issue of its first row to the
+                                               issue of the next sweep's first
+                                               row
+restore window                 W + 23 + e + p  from the issue of a phase's last
                                                row to the issue of the next
                                                trial's first row
 final pass and decision        W + 20 + e + p  from the issue of the last phase's
@@ -705,15 +716,21 @@ final pass and decision        W + 20 + e + p  from the issue of the last phase'
 result                         ceil(N/64) + 3  end of the job to the last beat
 =============================  ==============  ====================================
 
-Here e (0 to 2) is the extra drain of the phase's last row and p the number
-of levels popped before the next candidate or the end of the search, at most
+Here e is the extra drain of the phase's last sweep and p the number of
+levels popped before the next candidate or the end of the search, at most
 S - 1. The restore window holds the drain (6 + e), the parity-only pass (W
 rows and 6 cycles to its summary), the wait for the pass's candidate list (6
-cycles) and its save (1), the pops and the ready candidate (p + 1), and the
-candidate's prior read and launch (2). It
-is at most W + 23 + S, which is at most IC for every W of at least one. The
-final pass and decision is at most W + 21 + S. The bound charges IC for each
-sweep and for each restore window, and adds the other steps of the table.
+cycles) and its save (1), the pops and the ready candidate (p + 1), the
+candidate's prior read and launch (2) and the issue of the first row (1).
+
+The bound charges IC for each sweep and for each restore window, and adds
+the other steps of the table. The last sweep of a phase reaches the issue of
+its last row within 2W of its 2W + 1 issue cycles, so the restore window is
+charged only for the W + 22 + e + p cycles strictly between the two issues.
+That is at most W + 24 + S, which is at most IC for every W of at least two.
+For W = 1, e is at most 2 and the window is at most 24 + S, which equals IC.
+For W = 2 the window is at most 26 + S, which also equals IC. The final pass
+and decision is at most W + 22 + S, which is the term in RC.
 
 Performance counters
 --------------------

@@ -144,10 +144,10 @@
 // fixed cycles of the cycle bound: IC = 2W + IC_FIXED, final pass and decision W + FINAL_FIXED
 `ifdef CHV_SMALL
 `define CHV_IC_FIXED 24
-`define CHV_FINAL_FIXED 23
+`define CHV_FINAL_FIXED 24
 `else
 `define CHV_IC_FIXED 26
-`define CHV_FINAL_FIXED 25
+`define CHV_FINAL_FIXED 26
 `endif
 `define CHV_RC_FIXED 4
 

@@ -175,6 +175,41 @@ module chv_bt_sva #(
     end
   end
 
+  // Drain from the issue of the last row of a sweep or pass to its summary. A sweep adds up to
+  // three cycles (the row ahead stalling, its own first row held at WB, its own stall), and two
+  // when W = 1, where the first row is never held. A pass adds none.
+  int unsigned ends_issued;
+  int unsigned ends_summed;
+  int unsigned end_issue_cycle[8];
+  int unsigned phase_end_cycle;
+
+  wire end_issue = is_valid & pipe_adv_front & ~drop & (is_row == code_w - 1);
+  wire [31:0] drain = cycle_now - end_issue_cycle[ends_summed%8];
+  wire [31:0] extra_drain_max = (code_w == 1) ? 2 : 3;
+  wire [31:0] drain_max = pass_active ? 6 : 6 + extra_drain_max;
+  wire [31:0] since_phase_end = cycle_now - phase_end_cycle;
+  wire restore_issue = snap_read & (is_row == 0);
+  wire natural_end = drop & ~stop & (running | boundary);
+
+  always @(posedge clk) begin
+    if (!rst_n || drop) begin
+      ends_issued <= 0;
+      ends_summed <= 0;
+    end else begin
+      if (end_issue) begin
+        end_issue_cycle[ends_issued%8] <= cycle_now;
+        ends_issued <= ends_issued + 1;
+      end
+      ends_summed <= ends_summed + summary;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (end_issue && !is_parity) begin
+      phase_end_cycle <= cycle_now;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n || !boundary) begin
       boundary_cycles <= 0;
@@ -435,6 +470,24 @@ module chv_bt_sva #(
   boundary_fits_restore_window :
   assert property (@(posedge clk) disable iff (!rst_n) boundary_cycles <= 9 + SNAPSHOTS);
 
+  summary_after_last_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      summary |-> ends_summed < ends_issued && drain >= 6 && drain <= drain_max);
+
+  // from the issue of a phase's last row, W + 23 + e + p cycles to the issue of the next trial's
+  // first row and W + 20 + e + p to the end of the job, with p at most SNAPSHOTS - 1 pops
+  restore_window_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      restore_issue |-> since_phase_end <= code_w + 23 + extra_drain_max + SNAPSHOTS - 1);
+
+  restore_window_within_ic :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      restore_issue |-> since_phase_end - 1 <= 2 * code_w + 22 + SNAPSHOTS);
+
+  final_pass_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      natural_end |-> since_phase_end <= code_w + 20 + extra_drain_max + SNAPSHOTS - 1);
+
   // also across a job start, when a list of the ended job may still be on its way
   saves_in_step :
   assert property (@(posedge clk) disable iff (!rst_n) list_valid |-> saves_owed != 0);
@@ -536,6 +589,9 @@ module chv_bt_sva #(
 
   deep_record_queue_cover :
   cover property (@(posedge clk) disable iff (!rst_n) record_count >= 3);
+
+  drain_of_three_cover :
+  cover property (@(posedge clk) disable iff (!rst_n) summary && !pass_active && drain == 9);
 
   abort_cover :
   cover property (@(posedge clk) disable iff (!rst_n) abort_run && running);
