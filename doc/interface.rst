@@ -430,9 +430,15 @@ after its job has finished never touches the next job.
   U. When no sweep of the job has been decided yet (the abort ends the job at
   the boundary of plain BP's first sweep), the job completes with status
   aborted, no correction and best U zero. An abort that arrives after a pass has ended
-  and before the first row of the next trial ends the job before that trial
-  starts. The result header is sent within two iteration cycles (``2 *
-  IC``) of the abort write.
+  and before the first row of the next trial is issued ends the job before
+  that trial starts, and the trial is not counted. The cut-off is the
+  trial's launch cycle, which comes 10 + p cycles after the pass summary
+  (p levels popped, see `Cycle bound`_) and one cycle before the first row
+  is issued. A write performed in the launch cycle or earlier ends the job
+  there. A write performed in the cycle the first row is issued or later
+  reaches the trial, which ends at its first sweep boundary. The result
+  header is sent within two iteration cycles (``2 * IC``) of the abort
+  write.
 
 Results (m_axis)
 ----------------
