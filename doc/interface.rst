@@ -782,6 +782,10 @@ the same bit in the same cycle
 submit into a full queue                         refused, no result
 abort write and the job's own completion         abort of a finished job has
                                                  no effect, see `Abort`_
+abort write in the cycle of the pass summary     the job ends aborted, with the
+or of the search's end that would end the job    correction, best U,
+without success                                  iterations, trials and sweeps
+                                                 of its invalid result
 abort and a sweep boundary in the same cycle     the boundary's decision first
 syndrome packet before its job is submitted      waits, TREADY low at the
                                                  boundary
