@@ -463,8 +463,9 @@ E      list of the first ``job_k`` entries formed from the running list
 =====  ==================================================================
 
 The list registers load at the end of E. Sweeps of one row are still at
-least two cycles apart because of the hold at WB, so at most four list
-saves are pending in ``chv_bt_decide``.
+least two cycles apart, because the row reads the variables that the same
+row of the previous sweep writes and stalls one cycle in RD behind it. At
+most four list saves are therefore pending in ``chv_bt_decide``.
 
 Search controller
 ~~~~~~~~~~~~~~~~~
