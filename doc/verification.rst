@@ -405,17 +405,18 @@ The model takes the readings below where the specification leaves room.
 Formal proofs
 -------------
 
-The job queue of ``chv_regs_q`` and the search controller
-``chv_bt_search`` are proved with SymbiYosys in the small build. Each proof
-has a harness module in ``formal/`` that instantiates the unit, leaves every
-input free within the assumptions listed below and holds the properties.
+The job queue of ``chv_regs_q``, the search controller ``chv_bt_search``
+and the slot map of the decision unit ``chv_bt_decide`` are proved with
+SymbiYosys in the small build. Each proof has a harness module in
+``formal/`` that instantiates the unit, leaves every input free within the
+assumptions listed below and holds the properties.
 Yosys accepts no SVA sequences or implications, so every assumption and
 property is a clocked ``assert property`` (or ``assume property``) of one
 expression, written as ``!A || B`` where an implication is meant. The
 harnesses read internal registers of the unit by hierarchical name. The
 reader refuses a variable index into a memory of another module, so each
-queue slot is copied into the harness with a constant index. In both
-harnesses ``rst_n`` is low in the first cycle and free afterwards.
+queue slot is copied into the harness with a constant index. In every
+harness ``rst_n`` is low in the first cycle and free afterwards.
 
 ``make formal`` runs four tasks for each proof and fails unless every task
 passes. A failed assertion, a failed induction step, an unreached cover
@@ -427,10 +428,11 @@ Task       Engine              Depth           Purpose
 ``prove``  smtbmc with Yices   8               unbounded proof by k-induction
 ``pdr``    ABC ``pdr``         unbounded       second unbounded proof, which
                                                finds its own invariants
-``bmc``    ABC ``bmc3``        24 (queue),     counterexample trace for a
-                               32 (search)     fault deeper than the
-                                               induction depth
-``cover``  smtbmc with Yices   24 (queue),     every cover statement reached
+``bmc``    ABC ``bmc3``        24 (queue,      counterexample trace for a
+                               decision),      fault deeper than the
+                               32 (search)     induction depth
+``cover``  smtbmc with Yices   24 (queue,      every cover statement reached
+                               decision),
                                40 (search)
 =========  ==================  ==============  ===============================
 
@@ -545,6 +547,23 @@ saves complete. The covers reach a search that spends a budget of 8, a
 search that ends with level 0 exhausted before the budget and a trial at
 level 1.
 
+Decision unit
+~~~~~~~~~~~~~
+
+The harness uses ``SNAPSHOTS`` 2 and leaves the summary, its flags and
+counts, the launch, both level numbers, the write-back advance and
+``list_valid`` free, assuming only that a launch never meets a summary. It
+proves that the slot map stays a permutation, that a capture write never
+targets a level slot and that its slot does not become a level on the next
+edge, that a capture in a summary cycle never targets the spare that this
+summary decides, that at most one slot holds an undecided sweep and that
+this slot is the spare in use, that the restore slot is the slot of the
+restore level, and that the two best-array copies never fire together. The
+``prove`` task closes the proof by 8-step induction and ``pdr`` without a
+depth, and the covers reach a swap with a capture write and a swap while
+neither level is in its reset slot. The list-save queue is outside the
+proof and is checked by ``chv_bt_sva`` in simulation.
+
 Results
 ~~~~~~~
 
@@ -559,9 +578,13 @@ search controller  prove      pass         < 1
 search controller  pdr        pass         < 1
 search controller  bmc        pass         < 1
 search controller  cover      all reached  11
+decision unit      prove      pass         < 1
+decision unit      pdr        pass         < 1
+decision unit      bmc        pass         < 1
+decision unit      cover      all reached  < 1
 =================  =========  ===========  ========
 
-All eight tasks take about 65 s on two cores.
+All twelve tasks take about 70 s.
 
 Each property set was checked against hand-made faults in a copy of the
 unit. The ``bmc`` task found every one: a head that does not advance, a push
