@@ -693,8 +693,8 @@ producer and the hold of the next sweep's first row at WB stops the issue for
 one cycle.
 
 The summary of a parity-only pass follows the issue of its last row by
-exactly 6 cycles. The summary of a sweep follows it by 6 + e cycles, where
-the extra drain e is at most 3. The last row loses one cycle when the row
+exactly 6 cycles, and the summary of a sweep follows the issue of its last
+row by 6 + e cycles, where the extra drain e is at most 3. The last row loses one cycle when the row
 ahead of it stalls in RD while it waits in DE, one when the first row of its
 own sweep is held at WB in front of it (tables of up to four rows), and one
 when it stalls in RD itself. With W = 1 the row ahead is the previous
