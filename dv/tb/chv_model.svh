@@ -70,39 +70,27 @@ class chv_model;
   endfunction
 
   static function int sat6(int x);
-    if (x > MSG_MAX) return MSG_MAX;
-    if (x < -MSG_MAX) return -MSG_MAX;
-    return x;
+    return chv_sat6(x);
   endfunction
 
   static function int sat8(int x);
-    if (x > POST_MAX) return POST_MAX;
-    if (x < -POST_MAX) return -POST_MAX;
-    return x;
+    return chv_sat8(x);
   endfunction
 
   static function int norm(int code, int magnitude);
-    case (code)
-      0: return magnitude;
-      1: return magnitude - magnitude / 8;
-      2: return magnitude - magnitude / 4;
-      default: return magnitude / 2 + magnitude / 8;
-    endcase
+    return chv_normalize(code, magnitude);
   endfunction
 
   static function bit [15:0] lfsr_step(bit [15:0] s);
-    return {s[14:0], s[15] ^ s[13] ^ s[12] ^ s[10]};
+    return chv_lfsr_next(s);
   endfunction
 
   static function int prior_value(byte unsigned raw);
-    int value = raw[5] ? int'(raw[5:0]) - 64 : int'(raw[5:0]);
-    return value == -32 ? -31 : value;
+    return chv_prior_value(raw[5:0]);
   endfunction
 
   static function int popcount(bit [7:0] bits, int window);
-    int count = 0;
-    for (int i = 0; i < window; i++) count += bits[i];
-    return count;
+    return chv_window_count(bits, window);
   endfunction
 
   // one check-node update, steps 1 to 6, for unit testbenches

@@ -63,6 +63,7 @@ package chv_tb_pkg;
     endfunction
   endclass
 
+  `include "chv_arith.svh"
   `include "chv_code.svh"
   `include "chv_txn.svh"
   `include "chv_model.svh"

@@ -148,22 +148,7 @@ module tb_cnu;
   int      small_tables = 0;
   int      norms_seen = 0;
 
-  function automatic int sat6(int x);
-    return (x > MSG_MAX) ? MSG_MAX : (x < -MSG_MAX) ? -MSG_MAX : x;
-  endfunction
-
-  function automatic int sat8(int x);
-    return (x > POST_MAX) ? POST_MAX : (x < -POST_MAX) ? -POST_MAX : x;
-  endfunction
-
-  function automatic int normalize(int code, int magnitude);
-    case (code)
-      0: return magnitude;
-      1: return magnitude - (magnitude >> 3);
-      2: return magnitude - (magnitude >> 2);
-      default: return (magnitude >> 1) + (magnitude >> 3);
-    endcase
-  endfunction
+  `include "chv_arith.svh"
 
   function automatic int lane_message(logic [LANES*MSG_W-1:0] bus, int lane);
     return int'($signed(bus[lane*MSG_W+:MSG_W]));
@@ -295,7 +280,7 @@ module tb_cnu;
       for (int j = 0; j < row.weight[d]; j++) begin
         lane = row.start[d] + j;
         q[lane] = post[row.var_index[lane]] - entry.r_old[lane];
-        entry.msg[lane] = sat6(q[lane]);
+        entry.msg[lane] = chv_sat6(q[lane]);
         magnitude = (entry.msg[lane] < 0) ? -entry.msg[lane] : entry.msg[lane];
         sign_all ^= entry.msg[lane] < 0;
         if (magnitude < min1) begin
@@ -310,8 +295,8 @@ module tb_cnu;
       end
       if (row.weight[d] == 1) weight_one_checks++;
 
-      min1n = normalize(norm_code, min1);
-      min2n = normalize(norm_code, min2);
+      min1n = chv_normalize(norm_code, min1);
+      min2n = chv_normalize(norm_code, min2);
       check_state[entry.row].min1n[d] = min1n;
       check_state[entry.row].min2n[d] = min2n;
       check_state[entry.row].pos[d] = position;
@@ -320,7 +305,7 @@ module tb_cnu;
         check_state[entry.row].sign[lane] = sign_all ^ (entry.msg[lane] < 0);
         entry.r_new[lane] = (j == position) ? min2n : min1n;
         if (check_state[entry.row].sign[lane]) entry.r_new[lane] = -entry.r_new[lane];
-        post[row.var_index[lane]] = sat8(q[lane] + entry.r_new[lane]);
+        post[row.var_index[lane]] = chv_sat8(q[lane] + entry.r_new[lane]);
       end
     end
   endtask

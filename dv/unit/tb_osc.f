@@ -1,2 +1,3 @@
++incdir+dv/tb
 dv/sva/chv_osc_sva.sv
 dv/unit/tb_osc.sv

@@ -216,28 +216,7 @@ module tb_vnu;
   int                 low_priors = 0;
   int                 small_tables = 0;
 
-  function automatic int sat6(int x);
-    return (x > MSG_MAX) ? MSG_MAX : (x < -MSG_MAX) ? -MSG_MAX : x;
-  endfunction
-
-  function automatic int sat8(int x);
-    return (x > POST_MAX) ? POST_MAX : (x < -POST_MAX) ? -POST_MAX : x;
-  endfunction
-
-  function automatic int normalize(int code, int magnitude);
-    case (code)
-      0: return magnitude;
-      1: return magnitude - (magnitude >> 3);
-      2: return magnitude - (magnitude >> 2);
-      default: return (magnitude >> 1) + (magnitude >> 3);
-    endcase
-  endfunction
-
-  function automatic int newest_ones(bit [HIST-1:0] bits, int count_window);
-    int ones = 0;
-    for (int i = 0; i < count_window && i < HIST; i++) ones += bits[i];
-    return ones;
-  endfunction
+  `include "chv_arith.svh"
 
   function automatic int noise_message();
     return $urandom_range(2 * MSG_MAX) - MSG_MAX;
@@ -391,7 +370,7 @@ module tb_vnu;
         end
         hd_old[lane] = post[v] < 0;
         q[lane] = post[v] - entry.r_old[lane];
-        entry.msg[lane] = sat6(q[lane]);
+        entry.msg[lane] = chv_sat6(q[lane]);
         magnitude = (entry.msg[lane] < 0) ? -entry.msg[lane] : entry.msg[lane];
         sign_all ^= entry.msg[lane] < 0;
         if (magnitude < min1) begin
@@ -405,8 +384,8 @@ module tb_vnu;
         if (j != position && magnitude < min2) min2 = magnitude;
       end
 
-      min1n = normalize(norm_code, min1);
-      min2n = normalize(norm_code, min2);
+      min1n = chv_normalize(norm_code, min1);
+      min2n = chv_normalize(norm_code, min2);
       check_state[entry.row].min1n[d] = min1n;
       check_state[entry.row].min2n[d] = min2n;
       check_state[entry.row].pos[d] = position;
@@ -417,7 +396,7 @@ module tb_vnu;
         check_state[entry.row].sign[lane] = sign_all ^ (entry.msg[lane] < 0);
         entry.r_new[lane] = (j == position) ? min2n : min1n;
         if (check_state[entry.row].sign[lane]) entry.r_new[lane] = -entry.r_new[lane];
-        entry.post_new[lane] = sat8(q[lane] + entry.r_new[lane]);
+        entry.post_new[lane] = chv_sat8(q[lane] + entry.r_new[lane]);
         entry.hd_new[lane]   = entry.post_new[lane] < 0;
         entry.unsat[d] ^= entry.hd_new[lane];
         post[v] = entry.post_new[lane];
@@ -435,7 +414,7 @@ module tb_vnu;
         history[v] = {history[v][HIST-2:0], flip};
         prev_hd[v] = entry.hd_new[slot];
         entry.offer[slot] = touch[v];
-        entry.count[slot] = newest_ones(history[v], window);
+        entry.count[slot] = chv_window_count(history[v], window);
         if (touch[v]) offers++;
       end
     end
@@ -738,11 +717,8 @@ module tb_vnu;
       for (int lane = 0; lane < LANES; lane++) begin
         raw = ($urandom_range(15) == 0) ? 6'h20 : $urandom();
         prior_rd_data[lane*PRIOR_W+:PRIOR_W] = raw;
-        value = int'($signed(raw));
-        if (value == -32) begin
-          value = -31;
-          low_priors++;
-        end
+        value = chv_prior_value(raw);
+        if (raw == 6'h20) low_priors++;
         post[row*LANES+lane]    = value;
         prev_hd[row*LANES+lane] = value < 0;
         touch[row*LANES+lane]   = 0;
