@@ -16,22 +16,29 @@ default and the small build is selected by ``CHV_SMALL`` on the compile line.
 The file list ``dv/tb/tb_top.f`` holds only testbench files, and the RTL file
 list of the build is added in front of it.
 
-==========================  ==================================================
-File                        Contents
-==========================  ==================================================
-``dv/tb/chv_if.sv``         port interfaces and the cycle counter
-``dv/tb/chv_tb_pkg.sv``     build constants and the classes below
-``dv/tb/chv_code.svh``      edge table, its memory image and the check pass
-``dv/tb/chv_model.svh``     decoder and search model, check-node helper
-``dv/tb/chv_gen.svh``       random tables, priors and syndromes
-``dv/tb/chv_selftest.svh``  model self-test
-``dv/tb/chv_drivers.svh``   bus drivers, syndrome source and result sink
-``dv/tb/chv_env.svh``       host sequences, monitor, scoreboard, coverage
-``dv/tb/chv_tests.svh``     the tests
-``dv/tb/chv_directed_*``    directed tests of the search and the interfaces
-``dv/tb/tb_top.sv``         clock, reset, ``chv_top``, test selection
-``dv/sva/chv_top_sva.sv``   port assertions, bound to ``chv_top``
-==========================  ==================================================
+============================  ================================================
+File                          Contents
+============================  ================================================
+``dv/tb/chv_if.sv``           port interfaces and the cycle counter
+``dv/tb/chv_tb_pkg.sv``       build constants and the classes below
+``dv/tb/chv_code.svh``        edge table, its memory image and the check pass
+``dv/tb/chv_arith.svh``       saturation, normalization, prior, history count
+                              and LFSR functions, shared with the unit
+                              testbenches
+``dv/tb/chv_model.svh``       decoder and search model, check-node helper
+``dv/tb/chv_restore.svh``     trace of the restore and working-state sweeps and
+                              its comparison with the captured base
+``dv/tb/chv_gen.svh``         random tables, priors and syndromes
+``dv/tb/chv_selftest.svh``    model self-test
+``dv/tb/chv_drivers.svh``     bus drivers, syndrome source and result sink
+``dv/tb/chv_env.svh``         host sequences, monitor, scoreboard, coverage
+``dv/tb/chv_tests.svh``       the tests
+``dv/tb/chv_directed_*``      directed tests of the search and the interfaces
+``dv/tb/tb_top.sv``           clock, reset, ``chv_top``, test selection
+``dv/tb/chv_restore_mon.sv``  monitor of the snapshot and forcing signals,
+                              bound to ``chv_top``
+``dv/sva/chv_top_sva.sv``     port assertions, bound to ``chv_top``
+============================  ================================================
 
 A test is selected with ``+TEST=<name>`` and seeded with ``+SEED=<n>``. Every
 test runs under a watchdog of ``+TIMEOUT=<cycles>`` (4,000,000 by default),
@@ -123,7 +130,54 @@ counters                   ``CNT_JOBS`` and ``CNT_FAILED`` equal to the jobs
 abort                      after an ``ABORT`` write to a decoding job, its
                            header within ``2 * IC`` cycles of the write,
                            whatever its status
+restore                    for every trial, the first sweep reads the state
+                           of the level's base sweep bit for bit, and the
+                           forced lane follows the forcing rule (see
+                           `Restore check`_)
+restore window             from the issue of the last row of the previous
+                           phase's last sweep to the issue of the trial's
+                           first row, at most IC cycles
 =========================  ====================================================
+
+Restore check
+~~~~~~~~~~~~~
+
+``chv_restore_mon`` is bound to ``chv_top`` and samples the interface
+signals of the microarchitecture document. Every row that leaves RD opens or
+extends the trace of its sweep or parity-only pass, with its issue cycle,
+``rd_restore``, ``rd_force_en``, ``force_var``, ``force_prior``,
+``rd_snap_cs``, ``rd_snap_post`` and ``rd_r_old``. The same row's ``sc_msg``
+is taken when SC advances, and ``wb_cs_old`` and ``wb_post_old`` when WB
+advances. The monitor follows a row from RD to WB by the advance enables and
+reports an error when ``wb_row`` disagrees. A trace is kept per job and
+taken by the scoreboard with the job's result packet.
+
+The model records, for every trial it starts, the level's base sweep (the
+best plain-BP sweep for level 0, the pushing trial's best sweep for a pushed
+level) and the candidate. The state of sweep k is the check-state row and the
+first-occurrence posteriors that the next sweep of the design reads, which
+is the data that a capture stores. For trial t the scoreboard checks:
+
+* that the sweep after the base sweep read its data without a restore, so
+  that a capture of it exists,
+* on a restore, ``rd_snap_cs`` and ``rd_snap_post`` of every row equal to
+  that capture (active lanes, valid descriptors and first-occurrence
+  posteriors), and without a restore, that the trial's first sweep is itself
+  the sweep after the base,
+* the data that the trial's first sweep carried to WB equal to the capture,
+* the capture equal to the model's base state (check state and posteriors),
+* ``force_var`` equal to the model's candidate and ``force_prior`` equal to
+  its prior,
+* ``rd_r_old`` of every active lane decoded from the captured check state,
+  and ``sc_msg`` of every first-occurrence lane equal to
+  ``sat6(P - R_old)``, where P is the captured posterior and, at the
+  candidate's first occurrence, ``sat8(P + f - p)`` with ``f = +31`` when P
+  is negative and -31 otherwise,
+* the restore window against IC.
+
+Lanes other than the forced one are thus compared bit for bit with the
+uninterrupted run. A trial whose first sweep is cut short by an abort is
+compared only when the model also started it.
 
 The submit cycle is the cycle in which the later of the address and data
 handshakes of the ``JOB_SUBMIT`` write took place. The cycle bound uses the
@@ -335,11 +389,12 @@ Test                       Checks                                               
 =========================  ===================================================  ========
 
 The restore property (a restore followed by a trial with no flip reproduces
-the uninterrupted run) is checked in the model self-test only. Posteriors,
-check states, U and hard decisions must match for three sweeps, and X from
-the second sweep on, because the first sweep after a restore evaluates the
-hard decision of the sweep before it. The ports cannot show it, because
-every trial forces a flip.
+the uninterrupted run) is checked on the model in the model self-test.
+Posteriors, check states, U and hard decisions must match for three sweeps,
+and X from the second sweep on, because the first sweep after a restore
+evaluates the hard decision of the sweep before it. The ports cannot show
+it, because every trial forces a flip, so the design is checked by the
+restore check of the scoreboard in every test that runs trials.
 
 Targets
 -------

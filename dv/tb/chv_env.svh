@@ -455,6 +455,7 @@ class chv_env;
       model_parity_passes += want.parity_pass;
       model_failed += want.status != ST_SUCCESS;
     end
+    chv_restore_check::check(exp.code, exp.prior, want, got.tag, $sformatf("job %0d tag %0d", exp.index, got.tag));
 
     corr_beats = got.has_corr && exp.code != null ? (exp.code.n + 63) / 64 : 0;
     if (beats.size() != 2 + corr_beats)

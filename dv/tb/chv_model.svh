@@ -29,6 +29,7 @@ class chv_snapshot;
   int cands[$];
   int next;
   int pushed_by;
+  int sweep;
 endclass
 
 class chv_model;
@@ -328,6 +329,7 @@ class chv_model;
         if (search) begin
           rank_offers(job.k);
           level0 = save(sweep_u);
+          level0.sweep = k;
           res.first_cands = cands;
           res.first_sweep = k;
           res.first_late = late_vars;
@@ -368,6 +370,8 @@ class chv_model;
         forced[variable] = 1;
 
         restore(level);
+        res.trial_base.push_back(level);
+        res.trial_var.push_back(variable);
         f = level.post[variable] < 0 ? MSG_MAX : -MSG_MAX;
         post[variable] = sat8(level.post[variable] + f - prior[variable]);
         trial_min = level.u;
@@ -393,6 +397,7 @@ class chv_model;
             trial_min = sweep_u;
             rank_offers(job.k);
             trial_best = save(sweep_u);
+            trial_best.sweep = k;
           end
           if (abort_after == k) begin
             finish_abort(res, best, min_u, job.max_iter, k, job);

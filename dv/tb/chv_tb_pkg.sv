@@ -67,6 +67,7 @@ package chv_tb_pkg;
   `include "chv_code.svh"
   `include "chv_txn.svh"
   `include "chv_model.svh"
+  `include "chv_restore.svh"
   `include "chv_gen.svh"
   `include "chv_selftest.svh"
   `include "chv_drivers.svh"

@@ -54,6 +54,8 @@ class chv_job;
   endfunction
 endclass
 
+typedef class chv_snapshot;
+
 class chv_result;
   bit [7:0] tag;
   int status;
@@ -74,6 +76,8 @@ class chv_result;
   int first_late[$];
   int first_fast;
   bit first_satisfied;
+  chv_snapshot trial_base[$];
+  int trial_var[$];
 
   function void set_corr(bit e[], int n);
     corr = new[(n + 63) / 64];

@@ -194,6 +194,7 @@ module tb_top;
     if (dut.u_top_sva.failures != 0)
       chv_log::error($sformatf("%0d port assertions failed", dut.u_top_sva.failures));
     env.cov.report();
+    chv_restore_check::report();
     $display("results %0d, worst cycle-bound use %0.3f", env.results, env.worst_bound);
     if (chv_log::errors == 0) begin
       $display("TEST PASSED");
