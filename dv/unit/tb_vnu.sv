@@ -209,6 +209,7 @@ module tb_vnu;
   int                 drops = 0;
   int                 late_flips = 0;
   int                 offers = 0;
+  int                 parity_offers = 0;
   int                 copies              [3    ] = '{0, 0, 0};
   int                 boundary_copies = 0;
   int                 corr_bits = 0;
@@ -352,7 +353,16 @@ module tb_vnu;
       v = row.var_index[slot];
       entry.prev_hd[slot] = prev_hd[v];
     end
-    if (entry.parity) return;
+
+    // exact parity of each check from the previous hard decisions
+    for (int d = 0; d < row.descs; d++) begin
+      entry.unsat[d] = row.synd[d];
+      for (int j = 0; j < row.weight[d]; j++) entry.unsat[d] ^= entry.prev_hd[row.start[d]+j];
+    end
+    if (entry.parity) begin
+      update_touch(entry);
+      return;
+    end
 
     for (int d = 0; d < row.descs; d++) begin
       min1 = MSG_MAX + 1;
@@ -389,7 +399,6 @@ module tb_vnu;
       check_state[entry.row].min1n[d] = min1n;
       check_state[entry.row].min2n[d] = min2n;
       check_state[entry.row].pos[d] = position;
-      entry.unsat[d] = row.synd[d];
       for (int j = 0; j < row.weight[d]; j++) begin
         lane = row.start[d] + j;
         v = row.var_index[lane];
@@ -398,24 +407,43 @@ module tb_vnu;
         if (check_state[entry.row].sign[lane]) entry.r_new[lane] = -entry.r_new[lane];
         entry.post_new[lane] = chv_sat8(q[lane] + entry.r_new[lane]);
         entry.hd_new[lane]   = entry.post_new[lane] < 0;
-        entry.unsat[d] ^= entry.hd_new[lane];
         post[v] = entry.post_new[lane];
       end
     end
 
-    // late flips, touch and history
     for (int slot = 0; slot < row.slots; slot++) begin
-      v = row.var_index[slot];
       entry.late[slot] = !row.first[slot] && entry.hd_new[slot] != hd_old[slot];
       if (entry.late[slot]) late_flips++;
-      touch[v] = (row.first[slot] ? 1'b0 : touch[v]) | entry.unsat[row.desc_of[slot]] | entry.late[slot];
+    end
+    update_touch(entry);
+
+    // history and previous hard decision at last occurrences, after the offer
+    for (int slot = 0; slot < row.slots; slot++) begin
+      v = row.var_index[slot];
       if (row.last[slot]) begin
         flip = entry.hd_new[slot] ^ prev_hd[v];
         history[v] = {history[v][HIST-2:0], flip};
         prev_hd[v] = entry.hd_new[slot];
+      end
+    end
+  endtask
+
+  // touch bits and offers, in sweeps and in parity-only rows
+  task automatic update_touch(ref flight_t entry);
+    row_t row;
+    int   v;
+
+    row = rows[entry.row];
+    for (int slot = 0; slot < row.slots; slot++) begin
+      v = row.var_index[slot];
+      touch[v] = (row.first[slot] ? 1'b0 : touch[v]) | entry.unsat[row.desc_of[slot]];
+      if (row.last[slot]) begin
         entry.offer[slot] = touch[v];
         entry.count[slot] = chv_window_count(history[v], window);
-        if (touch[v]) offers++;
+        if (touch[v]) begin
+          offers++;
+          if (entry.parity) parity_offers++;
+        end
       end
     end
   endtask
@@ -511,7 +539,7 @@ module tb_vnu;
       end
     end
 
-    if (os.valid && !os.parity) begin
+    if (os.valid) begin
       for (int lane = 0; lane < LANES; lane++) begin
         if (os_offer[lane] !== os.offer[lane]) begin
           report("os_offer", os, lane, os_offer[lane], os.offer[lane]);
@@ -827,11 +855,11 @@ module tb_vnu;
     repeat (4) step();
 
     if (stalls == 0 || bypass_reads == 0 || holds == 0 || drops == 0 || parity_rows == 0 ||
-        late_flips == 0 || offers == 0 || copies[0] == 0 || copies[1] == 0 || copies[2] == 0 ||
+        late_flips == 0 || offers == 0 || parity_offers == 0 || copies[0] == 0 || copies[1] == 0 || copies[2] == 0 ||
         boundary_copies == 0 || low_priors == 0 || small_tables == 0) begin
       $display(
-          "ERROR stimulus missed a case: stalls %0d, bypass %0d, holds %0d, drops %0d, parity %0d, late %0d, offers %0d, copies %0d/%0d/%0d, boundary %0d, priors -32 %0d, small %0d",
-          stalls, bypass_reads, holds, drops, parity_rows, late_flips, offers, copies[0],
+          "ERROR stimulus missed a case: stalls %0d, bypass %0d, holds %0d, drops %0d, parity %0d, late %0d, offers %0d (parity %0d), copies %0d/%0d/%0d, boundary %0d, priors -32 %0d, small %0d",
+          stalls, bypass_reads, holds, drops, parity_rows, late_flips, offers, parity_offers, copies[0],
           copies[1], copies[2], boundary_copies, low_priors, small_tables);
       errors++;
     end
