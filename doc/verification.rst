@@ -179,6 +179,15 @@ Lanes other than the forced one are thus compared bit for bit with the
 uninterrupted run. A trial whose first sweep is cut short by an abort is
 compared only when the model also started it.
 
+``dv/mutants/restore_faults.sh`` shows that the check fails on a faulty
+design. It runs the search tests of the small build on copies of ``rtl/`` in
+which ``chv_bt_snap`` uses a memory model of the script instead of
+``chv_ram_1p``. The clean copy must pass. Three copies flip one bit of slot
+0, row 0: the R sign of lane 0 as it is written (``capture_sign``), the
+posterior of lane 0 as it is written (``capture_post``) and the R sign of
+lane 0 as it is read (``restore_sign``). Each must fail with restore check
+errors. The script is not part of ``make test``.
+
 The submit cycle is the cycle in which the later of the address and data
 handshakes of the ``JOB_SUBMIT`` write took place. The cycle bound uses the
 trial budget and trial iterations as written, also when the search is off.

@@ -8,6 +8,7 @@ class chv_pass_trace;
   bit parity;
   bit restore;
   bit forced;
+  bit traced;
   int force_var;
   int force_prior;
   int unsigned first_issue;
@@ -29,9 +30,8 @@ class chv_job_trace;
   chv_pass_trace passes[$];
 endclass
 
-// Records what the design's restore and working-state sweeps read, filled by the bound
-// monitor chv_restore_mon, and compares it with the capture of the base sweep that the
-// model names for every trial.
+// the state of sweep k is what the next sweep of the design reads, so that sweep's rows
+// stand for the capture that a later restore of base sweep k must reproduce
 class chv_restore_check;
   static chv_job_trace jobs[$];
   static chv_job_trace current;
@@ -66,12 +66,12 @@ class chv_restore_check;
     chv_pass_trace trace;
     if (current == null) return -1;
     if (row == 0 || current.passes.size() == 0) begin
+      bit after_pass = current.passes.size() != 0 && current.passes[$].parity;
       trace = new();
       trace.parity = parity;
       trace.restore = restore;
-      trace.forced = forced;
-      trace.force_var = force_var;
-      trace.force_prior = force_prior;
+      trace.forced = 0;
+      trace.traced = !parity && (restore || forced || after_pass);
       trace.first_issue = issue;
       trace.sweep = parity ? current.sweeps : current.sweeps + 1;
       if (!parity) current.sweeps++;
@@ -80,7 +80,12 @@ class chv_restore_check;
     trace = current.passes[$];
     trace.last_issue = issue;
     trace.last_row = row;
-    if (restore || forced) begin
+    if (forced && !trace.forced) begin
+      trace.forced = 1;
+      trace.force_var = force_var;
+      trace.force_prior = force_prior;
+    end
+    if (trace.traced) begin
       trace.r_old[row] = r_old;
       if (restore) begin
         trace.snap_cs[row] = snap_cs;
@@ -92,7 +97,7 @@ class chv_restore_check;
 
   static function void row_scanned(int index, int row, bit [LANE_MSG_W-1:0] msg);
     if (current == null || index < 0 || index >= current.passes.size()) return;
-    if (current.passes[index].restore || current.passes[index].forced) current.passes[index].msg[row] = msg;
+    if (current.passes[index].traced) current.passes[index].msg[row] = msg;
   endfunction
 
   static function void row_written(int index, int row, bit [SNAP_CS_W-1:0] cs, bit [SNAP_POST_W-1:0] post,
@@ -100,12 +105,12 @@ class chv_restore_check;
     if (current == null || index < 0 || index >= current.passes.size()) return;
     current.passes[index].read_cs[row] = cs;
     current.passes[index].read_post[row] = post;
-    if (current.passes[index].restore || current.passes[index].forced) current.passes[index].r_new[row] = r_new;
+    if (current.passes[index].traced) current.passes[index].r_new[row] = r_new;
   endfunction
 
   static function void row_decided(int index, int row, bit [LANES-1:0] hd_new);
     if (current == null || index < 0 || index >= current.passes.size()) return;
-    if (current.passes[index].restore || current.passes[index].forced) current.passes[index].hd_new[row] = hd_new;
+    if (current.passes[index].traced) current.passes[index].hd_new[row] = hd_new;
   endfunction
 
   static function int lane_post(bit [SNAP_POST_W-1:0] post, int lane);
