@@ -37,6 +37,7 @@ module tb_osc;
   logic [      SNAPSHOTS-1:0] forced_mask = '0;
   logic [SNAPSHOTS*VAR_W-1:0] forced_var = '0;
   logic                       os_valid = 1'b0;
+  logic                       os_parity = 1'b0;
   logic                       os_first_row = 1'b0;
   logic                       os_last_row = 1'b0;
   logic [          LANES-1:0] os_offer = '0;
@@ -64,6 +65,7 @@ module tb_osc;
       .forced_mask   (forced_mask),
       .forced_var    (forced_var),
       .os_valid      (os_valid),
+      .os_parity     (os_parity),
       .os_first_row  (os_first_row),
       .os_last_row   (os_last_row),
       .os_offer      (os_offer),
@@ -82,6 +84,7 @@ module tb_osc;
   int                       short_lists = 0;
   int                       empty_lists = 0;
   int                       forced_drops = 0;
+  int                       parity_lists = 0;
   int                       model_lfsr = 1;
   offer_t                   sweep_offers      [$];
   list_t                    expected          [$];
@@ -90,15 +93,7 @@ module tb_osc;
   logic   [K_MAX*VAR_W-1:0] held_var;
   bit                       held_known = 0;
 
-  function automatic int lfsr_next(int state);
-    int feedback;
-    feedback = ((state >> 15) ^ (state >> 13) ^ (state >> 12) ^ (state >> 10)) & 1;
-    return ((state << 1) | feedback) & 16'hFFFF;
-  endfunction
-
-  function automatic int lane_key(int state, int lane);
-    return (state ^ (lane * 16'h9E37)) & 16'hFFFF;
-  endfunction
+  `include "chv_arith.svh"
 
   function automatic bit ranks_above(offer_t a, offer_t b);
     if (a.count != b.count) return a.count > b.count;
@@ -192,6 +187,7 @@ module tb_osc;
   // idle cycle with noise on the data lines
   task automatic idle();
     os_valid       = 1'b0;
+    os_parity      = $urandom_range(1);
     os_first_row   = $urandom_range(1);
     os_last_row    = $urandom_range(1);
     os_offer       = {LANES{$urandom()}};
@@ -217,11 +213,12 @@ module tb_osc;
     return var_index;
   endfunction
 
-  // one row, offers[lane] < 0 for a lane without an offer
-  task automatic send_row(bit first, bit last, int offers[LANES], int counts[LANES]);
+  // one row, offers[lane] < 0 for a lane without an offer; parity-only rows keep the LFSR
+  task automatic send_row(bit first, bit last, int offers[LANES], int counts[LANES], bit parity = 0);
     offer_t offer;
 
     os_valid     = 1'b1;
+    os_parity    = parity;
     os_first_row = first;
     os_last_row  = last;
     seed_load    = 1'b0;
@@ -235,18 +232,19 @@ module tb_osc;
         end else begin
           offer.var_index = offers[lane];
           offer.count     = counts[lane];
-          offer.key       = lane_key(model_lfsr, lane);
+          offer.key       = chv_offer_key(model_lfsr, lane);
           sweep_offers.push_back(offer);
         end
       end
     end
-    model_lfsr = lfsr_next(model_lfsr);
+    if (!parity) model_lfsr = chv_lfsr_next(model_lfsr);
+    if (last && parity) parity_lists++;
     if (last) close_sweep();
     tick();
   endtask
 
   // random sweep, forced variables drawn from the sweep's own offers
-  task automatic random_sweep(int rows, int density, int max_count, int gap_percent);
+  task automatic random_sweep(int rows, int density, int max_count, int gap_percent, bit parity = 0);
     int offers[LANES];
     int counts[LANES];
     int picked[$];
@@ -268,7 +266,7 @@ module tb_osc;
         end
       end
 
-      send_row(row == 0, row == rows - 1, offers, counts);
+      send_row(row == 0, row == rows - 1, offers, counts, parity);
       while ($urandom_range(99) < gap_percent) idle();
     end
   endtask
@@ -278,15 +276,16 @@ module tb_osc;
     load_seed($urandom_range(3) == 0 ? 0 : $urandom_range(16'hFFFF));
     repeat ($urandom_range(3)) idle();
     for (int sweep = 0; sweep < sweeps; sweep++) begin
+      bit parity = $urandom_range(3) == 0;
       case ($urandom_range(
           5
       ))
-        0: random_sweep($urandom_range(3, 1), 90, HIST, 0);
-        1: random_sweep($urandom_range(12, 1), 10, 2, 20);
-        2: random_sweep($urandom_range(8, 1), 40, HIST, 0);
-        3: random_sweep($urandom_range(6, 1), 0, HIST, 10);
-        4: random_sweep($urandom_range(3, 1), 3, HIST, 10);
-        default: random_sweep($urandom_range(20, 1), 25, HIST, 30);
+        0: random_sweep($urandom_range(3, 1), 90, HIST, 0, parity);
+        1: random_sweep($urandom_range(12, 1), 10, 2, 20, parity);
+        2: random_sweep($urandom_range(8, 1), 40, HIST, 0, parity);
+        3: random_sweep($urandom_range(6, 1), 0, HIST, 10, parity);
+        4: random_sweep($urandom_range(3, 1), 3, HIST, 10, parity);
+        default: random_sweep($urandom_range(20, 1), 25, HIST, 30, parity);
       endcase
     end
   endtask
@@ -305,7 +304,7 @@ module tb_osc;
     for (tie_seed = 1; tie_seed < 65536 && !found; tie_seed++) begin
       for (lane_a = 0; lane_a < LANES && !found; lane_a++) begin
         for (lane_b = 0; lane_b < LANES && !found; lane_b++) begin
-          if (lane_key(tie_seed, lane_a) == lane_key(lfsr_next(tie_seed), lane_b)) found = 1;
+          if (chv_offer_key(tie_seed, lane_a) == chv_offer_key(chv_lfsr_next(tie_seed), lane_b)) found = 1;
         end
       end
     end
@@ -356,14 +355,14 @@ module tb_osc;
       $error("%0d lists never came", expected.size());
       errors++;
     end
-    if (full_lists == 0 || short_lists == 0 || empty_lists == 0 || forced_drops == 0) begin
-      $error("stimulus missed a case: full %0d, short %0d, empty %0d, forced %0d", full_lists,
-             short_lists, empty_lists, forced_drops);
+    if (full_lists == 0 || short_lists == 0 || empty_lists == 0 || forced_drops == 0 || parity_lists == 0) begin
+      $error("stimulus missed a case: full %0d, short %0d, empty %0d, forced %0d, parity-only %0d", full_lists,
+             short_lists, empty_lists, forced_drops, parity_lists);
       errors++;
     end
 
-    $display("lists checked %0d (full %0d, short %0d, empty %0d), forced offers dropped %0d",
-             lists_checked, full_lists, short_lists, empty_lists, forced_drops);
+    $display("lists checked %0d (full %0d, short %0d, empty %0d, parity-only %0d), forced offers dropped %0d",
+             lists_checked, full_lists, short_lists, empty_lists, parity_lists, forced_drops);
     if (errors == 0 && lists_checked != 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
