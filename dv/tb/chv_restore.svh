@@ -30,8 +30,8 @@ class chv_job_trace;
   chv_pass_trace passes[$];
 endclass
 
-// the state of sweep k is what the next sweep of the design reads, so that sweep's rows
-// stand for the capture that a later restore of base sweep k must reproduce
+// the state of sweep k is what the next sweep or parity-only pass of the design reads, so
+// that pass's rows stand for the capture that a later restore of base sweep k must reproduce
 class chv_restore_check;
   static chv_job_trace jobs[$];
   static chv_job_trace current;
@@ -216,18 +216,19 @@ class chv_restore_check;
 
     trials++;
     foreach (job.passes[i]) if (!job.passes[i].parity && job.passes[i].sweep == base_sweep) at = i;
-    for (int i = at + 1; at >= 0 && i < job.passes.size(); i++) begin
-      if (job.passes[i].parity) continue;
-      if (!job.passes[i].restore) capture = job.passes[i];
-      break;
-    end
-    if (at < 0 || capture == null) begin
-      chv_log::error($sformatf("%s: no sweep without a restore read the state of the base sweep", name));
+    if (at >= 0 && at + 1 < job.passes.size() && !job.passes[at+1].restore) capture = job.passes[at+1];
+    if (capture == null) begin
+      chv_log::error($sformatf("%s: neither a sweep nor a pass read the state of the base sweep without a restore",
+                               name));
       return;
     end
-    if (!trial.restore && trial != capture)
-      chv_log::error($sformatf("%s: the first sweep (sweep %0d) read the working state, which is not the base's",
-                               name, trial.sweep));
+    if (!trial.restore) begin
+      chv_pass_trace next = null;
+      for (int i = at + 1; i < job.passes.size() && next == null; i++) if (!job.passes[i].parity) next = job.passes[i];
+      if (trial != next)
+        chv_log::error($sformatf("%s: the first sweep (sweep %0d) read the working state, which is not the base's",
+                                 name, trial.sweep));
+    end
 
     // forcing names the model's candidate and its prior
     if (!trial.forced) chv_log::error($sformatf("%s: restore sweep %0d without forcing", name, trial.sweep));
