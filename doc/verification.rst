@@ -155,15 +155,15 @@ taken by the scoreboard with the job's result packet.
 The model records, for every trial it starts, the level's base sweep (the
 best plain-BP sweep for level 0, the pushing trial's best sweep for a pushed
 level) and the candidate. The state of sweep k is the check-state row and the
-first-occurrence posteriors that the next sweep of the design reads, which
-is the data that a capture stores. For trial t the scoreboard checks:
+first-occurrence posteriors that the next sweep or parity-only pass of the
+design reads, which is the data that a capture stores. For trial t the scoreboard checks:
 
-* that the sweep after the base sweep read its data without a restore, so
-  that a capture of it exists,
+* that the sweep or parity-only pass after the base sweep read its data
+  without a restore, so that a capture of it exists,
 * on a restore, ``rd_snap_cs`` and ``rd_snap_post`` of every row equal to
   that capture (active lanes, valid descriptors and first-occurrence
-  posteriors), and without a restore, that the trial's first sweep is itself
-  the sweep after the base,
+  posteriors), and without a restore, that the trial's first sweep is the
+  first sweep after the base,
 * the data that the trial's first sweep carried to WB equal to the capture,
 * the capture equal to the model's base state (check state and posteriors),
 * ``force_var`` equal to the model's candidate and ``force_prior`` equal to
