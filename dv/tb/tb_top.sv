@@ -195,6 +195,7 @@ module tb_top;
     if (dut.u_top_sva.failures != 0)
       chv_log::error($sformatf("%0d port assertions failed", dut.u_top_sva.failures));
     env.cov.report();
+    chv_restore_check::report();
     $display("results %0d, worst cycle-bound use %0.3f", env.results, env.worst_bound);
 
     $display("best U checked on %0d corrections", env.bestu_checked);
