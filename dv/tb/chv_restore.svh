@@ -299,16 +299,18 @@ class chv_restore_check;
     if (trial.restore) restores++;
 
     // restore window against IC
+    // the bound charges the cycles strictly between the two issues, because
+    // the issue of the last row already belongs to its sweep's own IC
     foreach (job.passes[i]) begin
       if (job.passes[i] == trial) break;
       if (!job.passes[i].parity) previous = job.passes[i];
     end
     if (previous != null) begin
-      int unsigned window = trial.first_issue - previous.last_issue;
+      int unsigned window = trial.first_issue - previous.last_issue - 1;
       windows++;
       if (real'(window) / real'(code.ic()) > worst_window) worst_window = real'(window) / real'(code.ic());
       if (window > code.ic())
-        chv_log::error($sformatf("%s: %0d cycles from the last row of sweep %0d to the first row of sweep %0d, IC %0d",
+        chv_log::error($sformatf("%s: %0d cycles between the last row of sweep %0d and the first row of sweep %0d, IC %0d",
                                  name, window, previous.sweep, trial.sweep, code.ic()));
     end
   endfunction
