@@ -20,8 +20,9 @@ Unit            Contents
 ``chv_code``    s_axi slave, edge-table memory, occurrence-flag memory, two
                 prior buffers, check pass, row read and decode (IS and DE)
 ``chv_cnu``     working check-state memory, R_old reconstruction (RD),
-                segmented min1, min2, position and sign scan (SC), new
-                check state and R_new (WB)
+                pairwise magnitude compares, R_new, new check state and
+                sign parities (SC), normalization of the check state and
+                its write (WB)
 ``chv_vnu``     banked per-variable state in flops (posterior, pending,
                 previous hard decision, unsatisfied touch, history), pending
                 stall and write-to-read bypass, Q and messages (RD), posterior
@@ -53,8 +54,10 @@ RD      read          ``chv_vnu`` checks pending bits, reads posteriors and
                       previous hard decisions through the read crossbar (with
                       bypass from WB), sets pending bits, forms Q and the
                       6-bit messages; ``chv_cnu`` forms ``rd_r_old``
-SC      scan          ``chv_cnu`` runs the segmented scans on ``sc_msg``
-WB      write back    ``chv_cnu`` forms ``wb_r_new`` and writes the check state;
+SC      scan          ``chv_cnu`` compares the lanes of each check on
+                      ``sc_msg`` and forms R_new and the new check state
+WB      write back    ``chv_cnu`` drives ``wb_r_new``, normalizes the check
+                      state and writes it;
                       ``chv_vnu`` writes ``sat8(Q + R_new)``, clears pending
                       bits, writes h(v) at last occurrences, finds late flips
 PA      parity        ``chv_synd`` computes fast and exact parities and adds
@@ -99,6 +102,30 @@ directly behind sweep k, so only the one-cycle hold appears between sweeps.
 When a decision ends the job, the rows of the next sweep still in the
 pipeline are dropped. Their pending bits stay set until the next job's
 initialization clears every variable's state.
+
+Scan stage
+~~~~~~~~~~
+
+The scan is inside the posterior loop, so it is built for depth. Every lane
+compares its magnitude ``|sc_msg|`` with each lane up to 15 positions away
+in one level. Lanes of another check, inactive lanes and lanes of invalid
+descriptors are masked out by static terms from the RD registers. The lower
+lane wins a tie, so the lowest position of the check wins, as in a scan. A lane that loses
+to no lane of its check is the check's first lane, and a lane that loses to
+exactly one is its second lane.
+
+R_new of a lane is the normalized magnitude of the check's first lane, or of
+its second lane for the first lane itself, or ``norm(31)`` in a check of
+weight one. Normalization is applied to every lane magnitude before the
+selection, which gives the same result because it never decreases. The sign
+of R_new is the lane's own sign, the sign parity of its check and the check's
+syndrome bit added modulo 2, and it selects the negated or the plain form of
+the magnitude. A lane of an invalid descriptor gets 0.
+
+The new check state takes min1, pos and min2 from the first and second lanes
+of each descriptor without normalization. The WB registers hold it, and
+``chv_cnu`` normalizes it on the way to the memory write and to the forward
+paths, so ``wb_cs_old`` and the stored row format are unchanged.
 
 Interface signals
 -----------------

@@ -51,16 +51,18 @@ module chv_cnu #(
   localparam POS_W = `CHV_POS_W;
   localparam [MAG_W-1:0] MAG_MAX = `CHV_MSG_MAX;
 
-  // segments never exceed the largest check weight, so this many levels cover a check
-  localparam SCAN_LEVELS = $clog2(`CHV_MAX_WEIGHT);
+  // lanes of one check lie at most this far apart
+  localparam SPAN = `CHV_MAX_WEIGHT - 1;
+  localparam RIVALS = 2 * SPAN;
+  localparam TREE_W = 1 << $clog2(RIVALS);
 
   // descriptor field of a check-state row, signs of every lane below the descriptors
   localparam CS_POS_LSB = 0;
   localparam CS_MIN2_LSB = POS_W;
   localparam CS_MIN1_LSB = POS_W + MAG_W;
 
-  // scan node, the descriptor field with the sign parity below it
-  localparam NODE_W = CS_DESC_W + 1;
+  // normalized magnitude of a lane with its negation above it
+  localparam PAIR_W = MSG_W + MAG_W;
 
   function [MSG_W-1:0] check_message;
     input sign;
@@ -77,30 +79,23 @@ module chv_cnu #(
     end
   endfunction
 
-  // the lower span wins a tie, which keeps the lowest position
-  function [NODE_W-1:0] merge_nodes;
-    input [NODE_W-1:0] low;
-    input [NODE_W-1:0] high;
-    reg [MAG_W-1:0] low_min1;
-    reg [MAG_W-1:0] low_min2;
-    reg [MAG_W-1:0] high_min1;
-    reg [MAG_W-1:0] high_min2;
-    reg [MAG_W-1:0] low_second;
-    reg [MAG_W-1:0] high_second;
-    reg             parity;
+  // a lane that loses to exactly one rival holds the second minimum of its check
+  function single_loss;
+    input [TREE_W-1:0] losses;
+    reg [TREE_W-1:0] any;
+    reg [TREE_W-1:0] many;
+    integer width;
+    integer node;
     begin
-      low_min1    = low[1+CS_MIN1_LSB+:MAG_W];
-      low_min2    = low[1+CS_MIN2_LSB+:MAG_W];
-      high_min1   = high[1+CS_MIN1_LSB+:MAG_W];
-      high_min2   = high[1+CS_MIN2_LSB+:MAG_W];
-      low_second  = (low_min2 <= high_min1) ? low_min2 : high_min1;
-      high_second = (low_min1 <= high_min2) ? low_min1 : high_min2;
-      parity      = low[0] ^ high[0];
-      if (low_min1 <= high_min1) begin
-        merge_nodes = {low_min1, low_second, low[1+CS_POS_LSB+:POS_W], parity};
-      end else begin
-        merge_nodes = {high_min1, high_second, high[1+CS_POS_LSB+:POS_W], parity};
+      any  = losses;
+      many = {TREE_W{1'b0}};
+      for (width = TREE_W / 2; width >= 1; width = width / 2) begin
+        for (node = 0; node < width; node = node + 1) begin
+          many[node] = many[2*node] | many[2*node+1] | (any[2*node] & any[2*node+1]);
+          any[node]  = any[2*node] | any[2*node+1];
+        end
       end
+      single_loss = any[0] & ~many[0];
     end
   endfunction
 
@@ -117,11 +112,18 @@ module chv_cnu #(
     end
   endfunction
 
+  function [PAIR_W-1:0] make_pair;
+    input [MAG_W-1:0] magnitude;
+    begin
+      make_pair = {-{1'b0, magnitude}, magnitude};
+    end
+  endfunction
+
   genvar lane;
   genvar desc;
+  genvar rival;
   integer                     i;
   integer                     d;
-  integer                     level;
 
   // check-state memory
   wire                        state_rd_en;
@@ -140,33 +142,41 @@ module chv_cnu #(
   wire                        rd_fwd_now;
   wire                        de_fwd_now;
   wire    [        LANES-1:0] rd_lane_head;
-  wire    [        LANES-1:0] rd_lane_end;
+  wire    [        LANES-1:0] rd_lane_keep;
+  wire    [        LANES-1:0] rd_lane_single;
 
   // scan stage
-  reg     [        LANES-1:0] sc_lane_head_reg;
-  reg     [        LANES-1:0] sc_lane_end_reg;
+  reg     [        LANES-1:0] sc_lane_keep_reg;
+  reg     [        LANES-1:0] sc_lane_single_reg;
   reg     [ LANES*DESC_W-1:0] sc_lane_desc_reg;
   reg     [  LANES*POS_W-1:0] sc_lane_pos_reg;
   reg     [          CPW-1:0] sc_desc_synd_reg;
   reg     [     CS_ROW_W-1:0] sc_cs_old_reg;
-  wire    [ LANES*NODE_W-1:0] sc_leaf;
-  reg     [ LANES*NODE_W-1:0] sc_scan;
-  reg     [        LANES-1:0] sc_scan_head;
-  reg     [   CPW*NODE_W-1:0] sc_desc_node;
-  wire    [CPW*CS_DESC_W-1:0] sc_desc_state;
+  wire    [  LANES*MAG_W-1:0] sc_mag;
+  wire    [ LANES*PAIR_W-1:0] sc_pair;
+  wire    [       PAIR_W-1:0] sc_pair_none;
+  wire    [        LANES-1:0] sc_lane_neg;
+  reg     [   LANES*SPAN-1:0] sc_below_eq;
+  reg     [ LANES*RIVALS-1:0] sc_same;
+  reg     [ LANES*RIVALS-1:0] sc_loss;
+  reg     [        LANES-1:0] sc_first;
+  reg     [        LANES-1:0] sc_second;
+  reg     [CPW*CS_DESC_W-1:0] sc_desc_state;
+  reg     [          CPW-1:0] sc_desc_parity;
   wire    [          CPW-1:0] sc_desc_sign;
   wire    [  LANES*MSG_W-1:0] sc_lane_r;
   wire    [        LANES-1:0] sc_lane_sign;
 
   // write-back stage
   reg     [CPW*CS_DESC_W-1:0] wb_desc_state_reg;
+  wire    [CPW*CS_DESC_W-1:0] wb_desc_state;
   reg     [        LANES-1:0] wb_lane_sign_reg;
   reg     [  LANES*MSG_W-1:0] wb_lane_r_reg;
   reg     [     CS_ROW_W-1:0] wb_cs_old_reg;
 
   assign state_rd_en   = de_valid & pipe_adv_front;
   assign state_wr_en   = wb_valid & pipe_adv_back & ~wb_parity;
-  assign state_wr_data = {wb_desc_state_reg, wb_lane_sign_reg};
+  assign state_wr_data = {wb_desc_state, wb_lane_sign_reg};
 
   chv_ram_2p #(
       .DEPTH (W_MAX),
@@ -263,15 +273,16 @@ module chv_cnu #(
         assign last = ~rd_lane_valid_reg[lane+1] | rd_lane_head[lane+1];
       end
 
-      assign rd_lane_end[lane] = rd_lane_valid_reg[lane] & rd_desc_valid_reg[lane_desc] & last;
+      assign rd_lane_keep[lane]   = rd_lane_valid_reg[lane] & rd_desc_valid_reg[lane_desc];
+      assign rd_lane_single[lane] = rd_lane_keep[lane] & rd_lane_head[lane] & last;
     end
   endgenerate
 
   // read to scan
   always @(posedge clk) begin
     if (rd_valid & pipe_adv_front) begin
-      sc_lane_head_reg <= rd_lane_head;
-      sc_lane_end_reg  <= rd_lane_end;
+      sc_lane_keep_reg   <= rd_lane_keep;
+      sc_lane_single_reg <= rd_lane_single;
       sc_lane_desc_reg <= rd_lane_desc_reg;
       sc_lane_pos_reg  <= rd_lane_pos_reg;
       sc_desc_synd_reg <= rd_desc_synd;
@@ -279,74 +290,126 @@ module chv_cnu #(
     end
   end
 
-  // scan leaves
+  // lane magnitudes
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_leaf
       wire [MSG_W-1:0] message;
-      wire [MAG_W-1:0] magnitude;
 
       assign message = sc_msg[lane*MSG_W+:MSG_W];
-      assign magnitude = message[MSG_W-1] ? -message[MAG_W-1:0] : message[MAG_W-1:0];
-      assign sc_leaf[lane*NODE_W+:NODE_W] = {
-        magnitude, MAG_MAX, sc_lane_pos_reg[lane*POS_W+:POS_W], message[MSG_W-1]
-      };
+      assign sc_lane_neg[lane] = message[MSG_W-1];
+      assign sc_mag[lane*MAG_W+:MAG_W] = message[MSG_W-1] ? -message[MAG_W-1:0] : message[MAG_W-1:0];
+      assign sc_pair[lane*PAIR_W+:PAIR_W] = make_pair(
+          normalize(job_norm, sc_mag[lane*MAG_W+:MAG_W])
+      );
     end
   endgenerate
 
-  // segmented prefix scan, lanes are updated from the top so that the lower operand is still
-  // the previous level
+  // Every lane is compared with each lane up to SPAN away in a single level, because the scan
+  // sits in the posterior loop. The lower lane wins a tie, which keeps the lowest position.
+  // Rival r of lane k is lane k - SPAN + r below it and lane k - SPAN + 1 + r above it.
   always @* begin
-    sc_scan      = sc_leaf;
-    sc_scan_head = sc_lane_head_reg;
-    for (level = 0; level < SCAN_LEVELS; level = level + 1) begin
-      for (i = LANES - 1; i >= (1 << level); i = i - 1) begin
-        if (!sc_scan_head[i]) begin
-          sc_scan[i*NODE_W+:NODE_W] =
-              merge_nodes(sc_scan[(i-(1<<level))*NODE_W+:NODE_W], sc_scan[i*NODE_W+:NODE_W]);
+    for (i = 0; i < LANES; i = i + 1) begin
+      for (d = 1; d <= SPAN; d = d + 1) begin
+        if (i + d < LANES) begin
+          sc_below_eq[i*SPAN+d-1] = sc_mag[i*MAG_W+:MAG_W] <= sc_mag[(i+d)*MAG_W+:MAG_W];
+        end else begin
+          sc_below_eq[i*SPAN+d-1] = 1'b0;
         end
-        sc_scan_head[i] = sc_scan_head[i] | sc_scan_head[i-(1<<level)];
       end
     end
   end
 
-  // check totals from the last lane of each segment, descriptor d can only end between lane d
-  // and lane 16d+15 because every valid check has a weight of 1 to 16
   always @* begin
-    sc_desc_node = {(CPW * NODE_W) {1'b0}};
+    for (i = 0; i < LANES; i = i + 1) begin
+      for (d = 1; d <= SPAN; d = d + 1) begin
+        if (i >= d) begin
+          sc_same[i*RIVALS+SPAN-d] = sc_lane_keep_reg[i-d] &&
+              (sc_lane_desc_reg[(i-d)*DESC_W+:DESC_W] == sc_lane_desc_reg[i*DESC_W+:DESC_W]);
+          sc_loss[i*RIVALS+SPAN-d] = sc_same[i*RIVALS+SPAN-d] & sc_below_eq[(i-d)*SPAN+d-1];
+        end else begin
+          sc_same[i*RIVALS+SPAN-d] = 1'b0;
+          sc_loss[i*RIVALS+SPAN-d] = 1'b0;
+        end
+        if (i + d < LANES) begin
+          sc_same[i*RIVALS+SPAN-1+d] = sc_lane_keep_reg[i+d] &&
+              (sc_lane_desc_reg[(i+d)*DESC_W+:DESC_W] == sc_lane_desc_reg[i*DESC_W+:DESC_W]);
+          sc_loss[i*RIVALS+SPAN-1+d] = sc_same[i*RIVALS+SPAN-1+d] & ~sc_below_eq[i*SPAN+d-1];
+        end else begin
+          sc_same[i*RIVALS+SPAN-1+d] = 1'b0;
+          sc_loss[i*RIVALS+SPAN-1+d] = 1'b0;
+        end
+      end
+      sc_first[i] = sc_lane_keep_reg[i] & ~|sc_loss[i*RIVALS+:RIVALS];
+      sc_second[i] = sc_lane_keep_reg[i] &
+          single_loss({{(TREE_W - RIVALS) {1'b0}}, sc_loss[i*RIVALS+:RIVALS]});
+    end
+  end
+
+  // check state from the first and second lane of each descriptor, whose lanes lie between
+  // lane d and lane 16d+15 because every valid check has a weight of 1 to 16
+  always @* begin
+    sc_desc_state  = {(CPW * CS_DESC_W) {1'b0}};
+    sc_desc_parity = {CPW{1'b0}};
     for (d = 0; d < CPW; d = d + 1) begin
       for (i = d; (i < LANES) && (i < (d + 1) * `CHV_MAX_WEIGHT); i = i + 1) begin
-        if (sc_lane_end_reg[i] && (sc_lane_desc_reg[i*DESC_W+:DESC_W] == d[DESC_W-1:0])) begin
-          sc_desc_node[d*NODE_W+:NODE_W] = sc_desc_node[d*NODE_W+:NODE_W] | sc_scan[i*NODE_W+:NODE_W];
+        if (sc_lane_keep_reg[i] && (sc_lane_desc_reg[i*DESC_W+:DESC_W] == d[DESC_W-1:0])) begin
+          if (sc_first[i]) begin
+            sc_desc_state[d*CS_DESC_W+CS_MIN1_LSB+:MAG_W] =
+                sc_desc_state[d*CS_DESC_W+CS_MIN1_LSB+:MAG_W] | sc_mag[i*MAG_W+:MAG_W];
+            sc_desc_state[d*CS_DESC_W+CS_POS_LSB+:POS_W] =
+                sc_desc_state[d*CS_DESC_W+CS_POS_LSB+:POS_W] | sc_lane_pos_reg[i*POS_W+:POS_W];
+          end
+          if (sc_second[i]) begin
+            sc_desc_state[d*CS_DESC_W+CS_MIN2_LSB+:MAG_W] =
+                sc_desc_state[d*CS_DESC_W+CS_MIN2_LSB+:MAG_W] | sc_mag[i*MAG_W+:MAG_W];
+          end
+          if (sc_lane_single_reg[i]) begin
+            sc_desc_state[d*CS_DESC_W+CS_MIN2_LSB+:MAG_W] = MAG_MAX;
+          end
+          sc_desc_parity[d] = sc_desc_parity[d] ^ sc_lane_neg[i];
         end
       end
     end
   end
 
-  generate
-    for (desc = 0; desc < CPW; desc = desc + 1) begin : g_desc
-      wire [NODE_W-1:0] node;
+  assign sc_desc_sign = sc_desc_synd_reg ^ sc_desc_parity;
 
-      assign node = sc_desc_node[desc*NODE_W+:NODE_W];
-      assign sc_desc_sign[desc] = sc_desc_synd_reg[desc] ^ node[0];
-      assign sc_desc_state[desc*CS_DESC_W+:CS_DESC_W] = {
-        normalize(job_norm, node[1+CS_MIN1_LSB+:MAG_W]),
-        normalize(job_norm, node[1+CS_MIN2_LSB+:MAG_W]),
-        node[1+CS_POS_LSB+:POS_W]
-      };
-    end
-  endgenerate
+  // a check of weight one leaves the largest magnitude to its lane
+  assign sc_pair_none = make_pair(normalize(job_norm, MAG_MAX));
 
+  // r_new takes the first lane of the check, or the second for the first lane itself
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_sc_lane
-      wire [   DESC_W-1:0] lane_desc;
-      wire [CS_DESC_W-1:0] lane_state;
+      wire [       DESC_W-1:0] lane_desc;
+      wire [RIVALS*PAIR_W-1:0] candidate;
+      reg  [       PAIR_W-1:0] others;
+
+      for (rival = 0; rival < RIVALS; rival = rival + 1) begin : g_rival
+        localparam OTHER = (rival < SPAN) ? lane - SPAN + rival : lane - SPAN + 1 + rival;
+
+        if ((OTHER >= 0) && (OTHER < LANES)) begin : g_inside
+          wire pick;
+
+          assign pick = sc_same[lane*RIVALS+rival] &
+              (sc_first[lane] ? sc_second[OTHER] : sc_first[OTHER]);
+          assign candidate[rival*PAIR_W+:PAIR_W] =
+              pick ? sc_pair[OTHER*PAIR_W+:PAIR_W] : {PAIR_W{1'b0}};
+        end else begin : g_outside
+          assign candidate[rival*PAIR_W+:PAIR_W] = {PAIR_W{1'b0}};
+        end
+      end
+
+      always @* begin
+        others = sc_lane_single_reg[lane] ? sc_pair_none : {PAIR_W{1'b0}};
+        for (i = 0; i < RIVALS; i = i + 1) begin
+          others = others | candidate[i*PAIR_W+:PAIR_W];
+        end
+      end
 
       assign lane_desc = sc_lane_desc_reg[lane*DESC_W+:DESC_W];
-      assign lane_state = sc_desc_state[lane_desc*CS_DESC_W+:CS_DESC_W];
-      assign sc_lane_sign[lane] = sc_desc_sign[lane_desc] ^ sc_msg[lane*MSG_W+MSG_W-1];
-      assign sc_lane_r[lane*MSG_W+:MSG_W] = check_message(
-          sc_lane_sign[lane], sc_lane_pos_reg[lane*POS_W+:POS_W], lane_state
-      );
+      assign sc_lane_sign[lane] = sc_desc_sign[lane_desc] ^ sc_lane_neg[lane];
+      assign sc_lane_r[lane*MSG_W+:MSG_W] = sc_lane_sign[lane] ?
+          others[MAG_W+:MSG_W] : {1'b0, others[MAG_W-1:0]};
     end
   endgenerate
 
@@ -359,6 +422,20 @@ module chv_cnu #(
       wb_cs_old_reg     <= sc_cs_old_reg;
     end
   end
+
+  // normalized check state, written and forwarded
+  generate
+    for (desc = 0; desc < CPW; desc = desc + 1) begin : g_wb_desc
+      wire [CS_DESC_W-1:0] state;
+
+      assign state = wb_desc_state_reg[desc*CS_DESC_W+:CS_DESC_W];
+      assign wb_desc_state[desc*CS_DESC_W+:CS_DESC_W] = {
+        normalize(job_norm, state[CS_MIN1_LSB+:MAG_W]),
+        normalize(job_norm, state[CS_MIN2_LSB+:MAG_W]),
+        state[CS_POS_LSB+:POS_W]
+      };
+    end
+  endgenerate
 
   assign wb_r_new  = wb_lane_r_reg;
   assign wb_cs_old = wb_cs_old_reg;

@@ -59,10 +59,12 @@ module chv_cnu_sva #(
   logic [         CPW-1:0] rd_desc_valid;
   logic [       LANES-1:0] sc_lane_valid;
   logic [LANES*DESC_W-1:0] sc_lane_desc;
+  logic [ LANES*POS_W-1:0] sc_lane_pos;
   logic [         CPW-1:0] sc_desc_valid;
   logic [       ROW_W-1:0] sc_row;
   logic [       LANES-1:0] wb_lane_valid;
   logic [LANES*DESC_W-1:0] wb_lane_desc;
+  logic [ LANES*POS_W-1:0] wb_lane_pos;
   logic [         CPW-1:0] wb_desc_valid;
 
   always_ff @(posedge clk) begin
@@ -75,10 +77,12 @@ module chv_cnu_sva #(
     if (pipe_adv_back) begin
       sc_lane_valid <= rd_lane_valid;
       sc_lane_desc  <= rd_lane_desc;
+      sc_lane_pos   <= rd_lane_pos;
       sc_desc_valid <= rd_desc_valid;
       sc_row        <= rd_row;
       wb_lane_valid <= sc_lane_valid;
       wb_lane_desc  <= sc_lane_desc;
+      wb_lane_pos   <= sc_lane_pos;
       wb_desc_valid <= sc_desc_valid;
     end
   end
@@ -106,6 +110,28 @@ module chv_cnu_sva #(
       end
       if (wb_desc_valid[d] && (int'(field[CS_POS_LSB+:POS_W]) >= weight)) begin
         pos_in_weight_ok = 1'b0;
+      end
+    end
+  end
+
+  // r_new and the check state are formed apart, so r_new must decode from the written row
+  logic r_new_from_state;
+
+  always_comb begin
+    r_new_from_state = 1'b1;
+    for (int i = 0; i < LANES; i++) begin
+      logic [DESC_W-1:0] desc;
+      logic [MAG_W-1:0] magnitude;
+      logic [CS_DESC_W-1:0] field;
+      logic [MSG_W-1:0] message;
+
+      desc = wb_lane_desc[i*DESC_W+:DESC_W];
+      field = state_wr_data[LANES+desc*CS_DESC_W+:CS_DESC_W];
+      magnitude = (wb_lane_pos[i*POS_W+:POS_W] == field[CS_POS_LSB+:POS_W]) ?
+          field[CS_MIN2_LSB+:MAG_W] : field[CS_MIN1_LSB+:MAG_W];
+      message = state_wr_data[i] ? -{1'b0, magnitude} : {1'b0, magnitude};
+      if (wb_lane_valid[i] && wb_desc_valid[desc] && (wb_r_new[i*MSG_W+:MSG_W] !== message)) begin
+        r_new_from_state = 1'b0;
       end
     end
   end
@@ -206,6 +232,9 @@ module chv_cnu_sva #(
 
   written_pos_below_weight :
   assert property (@(posedge clk) disable iff (!rst_n) state_wr_en |-> pos_in_weight_ok);
+
+  r_new_matches_written_row :
+  assert property (@(posedge clk) disable iff (!rst_n) state_wr_en |-> r_new_from_state);
 
   sc_msg_is_sat6 :
   assert property (@(posedge clk) disable iff (!rst_n) sc_valid |-> sc_msg_in_range);
