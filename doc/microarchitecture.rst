@@ -44,10 +44,10 @@ Row pipeline
 ======  ============  =========================================================
 Stage   Cycle         Work
 ======  ============  =========================================================
-IS      issue         ``chv_code`` reads the edge-table and flag memories at
-                      ``is_row``
+IS      issue         ``chv_code`` reads the edge-table and flag memories and
+                      ``chv_cnu`` the check-state memory at ``is_row``
 DE      decode        memory outputs valid; ``chv_code`` decodes the row into
-                      lane signals (combinational); ``chv_cnu`` reads the
+                      lane signals (combinational); ``chv_cnu`` registers the
                       check-state row; ``chv_synd`` gathers the syndrome bits
                       of the row's checks; ``chv_vnu`` maps lanes to banks
 RD      read          ``chv_vnu`` checks pending bits, reads posteriors and
@@ -142,10 +142,10 @@ Signal              To                        Meaning
 ==================  ========================  =====================================
 ``pipe_adv_front``  all                       IS, DE and RD advance (comb.)
 ``pipe_adv_back``   cnu, vnu, synd            SC and WB advance (comb.)
-``is_valid``        code                      a row is issued; the memories are
+``is_valid``        code, cnu                 a row is issued; the memories are
                                               read when ``is_valid &
                                               pipe_adv_front``
-``is_row``          code                      row index
+``is_row``          code, cnu                 row index
 ``de_valid/_row``   cnu, vnu, synd            DE stage valid and row
 ``rd_valid/_row``   cnu, vnu                  RD stage valid and row
 ``rd_zero_r``       cnu                       first sweep of the job, R_old = 0
@@ -205,10 +205,13 @@ Signal              From, to      Stage   Meaning
 
 ``chv_cnu`` stores, per row, ``LANES`` R signs and per descriptor min1n,
 min2n (5 bits each) and pos (4 bits), ``CS_ROW_W`` bits in all, in a
-two-port memory of ``W_MAX`` rows read in DE and written in WB. Because a row
-can be read again before its previous write lands (W below 3, or a stalled
-RD row), ``chv_cnu`` forwards a WB write of the same row into the RD row's
-registers and replaces memory data read in the cycle of a same-row write.
+two-port memory of ``W_MAX`` rows read in IS and written in WB. The row is
+registered at the end of DE, so R_old is formed from a register in RD and the
+memory's access time stays off the posterior loop. Because a row can be read
+again before its previous write lands (W of 4 or less, or a stalled row),
+``chv_cnu`` replaces the row in DE and in RD by a WB write of the same row:
+from a register for a write in the cycle of the read or during a stall, and
+directly for a write in the cycle in which the row leaves DE or RD.
 
 The row format below is also used by ``rd_snap_cs`` and ``wb_cs_old``, which
 ``chv_bt`` stores without decoding. Lane j is below ``LANES`` and descriptor d

@@ -15,6 +15,10 @@ module chv_cnu #(
     input wire       pipe_adv_front,
     input wire       pipe_adv_back,
 
+    // issue
+    input wire                     is_valid,
+    input wire [$clog2(W_MAX)-1:0] is_row,
+
     // decode
     input wire                             de_valid,
     input wire [        $clog2(W_MAX)-1:0] de_row,
@@ -131,16 +135,21 @@ module chv_cnu #(
   wire                        state_wr_en;
   wire    [     CS_ROW_W-1:0] state_wr_data;
 
+  // decode stage
+  wire                        is_fwd_now;
+  wire                        de_fwd_now;
+  reg                         de_fwd_hit_reg;
+  reg     [     CS_ROW_W-1:0] de_fwd_cs_reg;
+  reg     [     CS_ROW_W-1:0] de_cs;
+
   // read stage
   reg     [        LANES-1:0] rd_lane_valid_reg;
   reg     [ LANES*DESC_W-1:0] rd_lane_desc_reg;
   reg     [  LANES*POS_W-1:0] rd_lane_pos_reg;
   reg     [          CPW-1:0] rd_desc_valid_reg;
-  reg                         rd_fwd_hit_reg;
-  reg     [     CS_ROW_W-1:0] rd_fwd_cs_reg;
+  reg     [     CS_ROW_W-1:0] rd_cs_reg;
   reg     [     CS_ROW_W-1:0] rd_cs_used;
   wire                        rd_fwd_now;
-  wire                        de_fwd_now;
   wire    [        LANES-1:0] rd_lane_head;
   wire    [        LANES-1:0] rd_lane_keep;
   wire    [        LANES-1:0] rd_lane_single;
@@ -174,7 +183,7 @@ module chv_cnu #(
   reg     [  LANES*MSG_W-1:0] wb_lane_r_reg;
   reg     [     CS_ROW_W-1:0] wb_cs_old_reg;
 
-  assign state_rd_en   = de_valid & pipe_adv_front;
+  assign state_rd_en   = is_valid & pipe_adv_front;
   assign state_wr_en   = wb_valid & pipe_adv_back & ~wb_parity;
   assign state_wr_data = {wb_desc_state, wb_lane_sign_reg};
 
@@ -185,16 +194,51 @@ module chv_cnu #(
   ) u_state_ram (
       .clk    (clk),
       .rd_en  (state_rd_en),
-      .rd_addr(de_row),
+      .rd_addr(is_row),
       .rd_data(state_rd_data),
       .wr_en  (state_wr_en),
       .wr_addr(wb_row),
       .wr_data(state_wr_data)
   );
 
+  // The check-state row is read in IS and registered into RD, so that r_old starts at a
+  // register. A row can be read again before its previous write lands (short tables, stalled
+  // rows), so a write of the same row replaces the data in DE and in RD, from a register for a
+  // write that met the read or came during a stall, and directly for a write in the cycle the
+  // row leaves its stage.
+  assign is_fwd_now = state_wr_en & (wb_row == is_row);
+  assign de_fwd_now = state_wr_en & (wb_row == de_row);
+  assign rd_fwd_now = state_wr_en & (wb_row == rd_row);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      de_fwd_hit_reg <= 1'b0;
+    end else if (pipe_adv_front) begin
+      de_fwd_hit_reg <= is_fwd_now;
+    end else if (de_fwd_now) begin
+      de_fwd_hit_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pipe_adv_front ? is_fwd_now : de_fwd_now) begin
+      de_fwd_cs_reg <= state_wr_data;
+    end
+  end
+
+  always @* begin
+    if (de_fwd_now) begin
+      de_cs = state_wr_data;
+    end else if (de_fwd_hit_reg) begin
+      de_cs = de_fwd_cs_reg;
+    end else begin
+      de_cs = state_rd_data;
+    end
+  end
+
   // decode to read
   always @(posedge clk) begin
-    if (state_rd_en) begin
+    if (de_valid & pipe_adv_front) begin
       rd_lane_valid_reg <= de_lane_valid;
       rd_lane_desc_reg  <= de_lane_desc;
       rd_lane_pos_reg   <= de_lane_pos;
@@ -202,25 +246,9 @@ module chv_cnu #(
     end
   end
 
-  // A row can be read again before its previous write lands (short tables, stalled RD rows). The
-  // written row replaces the memory data, from a register for a write that met the read or came
-  // during a stall, and directly for a write in the cycle the row leaves RD.
-  assign de_fwd_now = state_wr_en & (wb_row == de_row);
-  assign rd_fwd_now = state_wr_en & (wb_row == rd_row);
-
   always @(posedge clk) begin
-    if (!rst_n) begin
-      rd_fwd_hit_reg <= 1'b0;
-    end else if (pipe_adv_front) begin
-      rd_fwd_hit_reg <= de_fwd_now;
-    end else if (rd_fwd_now) begin
-      rd_fwd_hit_reg <= 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (pipe_adv_front ? de_fwd_now : rd_fwd_now) begin
-      rd_fwd_cs_reg <= state_wr_data;
+    if (pipe_adv_front ? de_valid : rd_fwd_now) begin
+      rd_cs_reg <= pipe_adv_front ? de_cs : state_wr_data;
     end
   end
 
@@ -232,10 +260,8 @@ module chv_cnu #(
       rd_cs_used = rd_snap_cs;
     end else if (rd_fwd_now) begin
       rd_cs_used = state_wr_data;
-    end else if (rd_fwd_hit_reg) begin
-      rd_cs_used = rd_fwd_cs_reg;
     end else begin
-      rd_cs_used = state_rd_data;
+      rd_cs_used = rd_cs_reg;
     end
   end
 

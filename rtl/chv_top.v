@@ -408,6 +408,8 @@ module chv_top #(
       .job_norm      (job_norm),
       .pipe_adv_front(pipe_adv_front),
       .pipe_adv_back (pipe_adv_back),
+      .is_valid      (is_valid),
+      .is_row        (is_row),
       .de_valid      (de_valid),
       .de_row        (de_row),
       .de_lane_valid (de_lane_valid),

@@ -4,7 +4,8 @@ set timing_paths {
   {posterior_loop {u_cnu.wb_*} {} {u_vnu.sc_q_reg* u_vnu.sc_msg_reg*}}
   {posterior_write {u_cnu.wb_*} {} {u_vnu.g_bank*}}
   {q_from_wb {u_vnu.wb_q_reg*} {} {u_vnu.sc_q_reg* u_vnu.sc_msg_reg*}}
-  {r_old {u_cnu.u_state_ram.*} {} {u_vnu.sc_q_reg* u_vnu.sc_msg_reg*}}
+  {r_old {u_cnu.rd_cs_reg*} {} {u_vnu.sc_q_reg* u_vnu.sc_msg_reg*}}
+  {check_state_read {u_cnu.u_state_ram.*} {} {u_cnu.*}}
   {check_scan {u_vnu.sc_msg_reg*} {} {u_cnu.wb_*}}
   {pending_stall {u_vnu.g_bank*} {} {u_code.* u_cnu.* u_synd.* u_bt.*}}
   {row_decode {u_code.u_table.* u_code.u_flags.*} {} {u_cnu.rd_* u_vnu.rd_* u_synd.u_parity.rd_*}}

@@ -55,6 +55,8 @@ module tb_cnu;
   logic [             1:0] job_norm = '0;
   logic                    pipe_adv_front = 1'b0;
   logic                    pipe_adv_back = 1'b0;
+  logic                    is_valid = 1'b0;
+  logic [       ROW_W-1:0] is_row = '0;
   logic                    de_valid = 1'b0;
   logic [       ROW_W-1:0] de_row = '0;
   logic [       LANES-1:0] de_lane_valid = '0;
@@ -88,6 +90,8 @@ module tb_cnu;
       .job_norm      (job_norm),
       .pipe_adv_front(pipe_adv_front),
       .pipe_adv_back (pipe_adv_back),
+      .is_valid      (is_valid),
+      .is_row        (is_row),
       .de_valid      (de_valid),
       .de_row        (de_row),
       .de_lane_valid (de_lane_valid),
@@ -119,6 +123,7 @@ module tb_cnu;
   int      vars_used;
   int      norm_code;
   flight_t issue                      [$ ];
+  flight_t issued;
   flight_t de;
   flight_t rd;
   flight_t sc;
@@ -140,6 +145,7 @@ module tb_cnu;
   int      lanes_checked = 0;
   int      forwards_while_stalled = 0;
   int      rereads_same_cycle = 0;
+  int      is_reads_on_write = 0;
   int      de_reads_on_write = 0;
   int      weight_one_checks = 0;
   int      stalls = 0;
@@ -343,6 +349,8 @@ module tb_cnu;
   endfunction
 
   task automatic drive();
+    is_valid      = issued.valid;
+    is_row        = issued.valid ? issued.row : $urandom();
     de_valid      = de.valid;
     de_row        = de.valid ? de.row : $urandom();
     de_lane_valid = '0;
@@ -410,7 +418,7 @@ module tb_cnu;
   endtask
 
   function automatic bit pipeline_busy();
-    return rd.valid || sc.valid || wb.valid || pa.valid;
+    return de.valid || rd.valid || sc.valid || wb.valid || pa.valid;
   endfunction
 
   function automatic flight_t next_issue();
@@ -467,6 +475,7 @@ module tb_cnu;
       check_rd();
     end
     if (rd.valid && !pipe_adv_front && writing && wb.row == rd.row) forwards_while_stalled++;
+    if (issued.valid && writing && issued.row == wb.row) is_reads_on_write++;
     if (de.valid && writing && de.row == wb.row) de_reads_on_write++;
     if (wb.valid && !wb.parity) check_wb();
 
@@ -487,9 +496,11 @@ module tb_cnu;
         pending[rows[rd.row].var_index[lane]] = 1;
       end
       rd = de;
-      de = next_issue();
+      de = issued;
+      issued = next_issue();
     end
     if (dropping) begin
+      issued = bubble();
       de = bubble();
       rd = bubble();
       sc = bubble();
@@ -501,7 +512,7 @@ module tb_cnu;
   endtask
 
   task automatic run_until_idle();
-    while (issue.size() != 0 || de.valid || pipeline_busy()) step();
+    while (issue.size() != 0 || issued.valid || pipeline_busy()) step();
     step();
   endtask
 
@@ -569,11 +580,12 @@ module tb_cnu;
 
     if (!$value$plusargs("SEED=%d", seed_value)) seed_value = 1;
     process::self().srandom(seed_value);
-    de   = bubble();
-    rd   = bubble();
-    sc   = bubble();
-    wb   = bubble();
-    pa   = bubble();
+    issued = bubble();
+    de = bubble();
+    rd = bubble();
+    sc = bubble();
+    wb = bubble();
+    pa = bubble();
     rows = new[1];
     build_table(1, LANES, 0, 0);
 
@@ -585,19 +597,20 @@ module tb_cnu;
     repeat (4) step();
 
     if (zero_rows == 0 || parity_rows == 0 || forwards_while_stalled == 0 || rereads_same_cycle == 0 ||
-        de_reads_on_write == 0 || weight_one_checks == 0 || stalls == 0 || holds == 0 ||
+        is_reads_on_write == 0 || de_reads_on_write == 0 || weight_one_checks == 0 || stalls == 0 || holds == 0 ||
         drops == 0 || small_tables == 0 || norms_seen != 15) begin
       $display(
-          "ERROR stimulus missed a case: zero %0d, parity %0d, rereads %0d/%0d, de reads %0d, weight one %0d, stalls %0d, holds %0d, drops %0d, small %0d, norms %b",
-          zero_rows, parity_rows, forwards_while_stalled, rereads_same_cycle, de_reads_on_write,
-          weight_one_checks, stalls, holds, drops, small_tables, norms_seen[3:0]);
+          "ERROR stimulus missed a case: zero %0d, parity %0d, rereads %0d/%0d, is reads %0d, de writes %0d, weight one %0d, stalls %0d, holds %0d, drops %0d, small %0d, norms %b",
+          zero_rows, parity_rows, forwards_while_stalled, rereads_same_cycle, is_reads_on_write,
+          de_reads_on_write, weight_one_checks, stalls, holds, drops, small_tables,
+          norms_seen[3:0]);
       errors++;
     end
 
     $display(
-        "rows %0d (first sweep %0d, parity %0d), lanes compared %0d, rereads while stalled %0d, same cycle %0d, reads on a write %0d, stalls %0d, holds %0d, drops %0d",
+        "rows %0d (first sweep %0d, parity %0d), lanes compared %0d, rereads while stalled %0d, same cycle %0d, reads on a write %0d, writes in DE %0d, stalls %0d, holds %0d, drops %0d",
         rows_checked, zero_rows, parity_rows, lanes_checked, forwards_while_stalled,
-        rereads_same_cycle, de_reads_on_write, stalls, holds, drops);
+        rereads_same_cycle, is_reads_on_write, de_reads_on_write, stalls, holds, drops);
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
     $finish;
