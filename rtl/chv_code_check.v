@@ -51,6 +51,7 @@ module chv_code_check #(
   localparam DESC_SUM_W = $clog2(W_MAX * CPW + 1);
   localparam START_W = (CPW - 1) * BANK_W;
   localparam DESC_CNT_W = $clog2(CPW + 1);
+  localparam WEIGHTS_W = CPW * `CHV_WEIGHT_W;
 
   localparam [2:0] PASS_IDLE = 3'd0;
   localparam [2:0] PASS_DIMS = 3'd1;
@@ -83,6 +84,18 @@ module chv_code_check #(
   reg                       a_valid_reg;
   reg                       a_forward_reg;
   reg     [      ROW_W-1:0] a_row_reg;
+
+  // stage L, registered table row, layout and checks without pass state
+  reg                       l_valid_reg;
+  reg                       l_forward_reg;
+  reg     [      ROW_W-1:0] l_row_reg;
+  reg     [LANES*VAR_W-1:0] l_var_reg;
+  reg     [      LANES-1:0] l_var_oor_reg;
+  reg     [  CPW*CHK_W-1:0] l_check_reg;
+  reg     [        CPW-1:0] l_check_oor_reg;
+  reg     [  WEIGHTS_W-1:0] l_weight_reg;
+  reg     [        CPW-1:0] l_desc_valid_reg;
+  reg                       l_layer_end_reg;
 
   // stage B, row against the pass state
   reg                       b_valid_reg;
@@ -141,9 +154,9 @@ module chv_code_check #(
   always @* begin
     prefix = {CPW * SUM_W{1'b0}};
     for (d = 0; d < CPW; d = d + 1) begin
-      if (row_desc_valid[d]) begin
+      if (l_desc_valid_reg[d]) begin
         prefix[d*SUM_W+:SUM_W] = {
-          {(SUM_W - `CHV_WEIGHT_W) {1'b0}}, row_weight[d*`CHV_WEIGHT_W+:`CHV_WEIGHT_W]
+          {(SUM_W - `CHV_WEIGHT_W) {1'b0}}, l_weight_reg[d*`CHV_WEIGHT_W+:`CHV_WEIGHT_W]
         };
       end
     end
@@ -159,21 +172,21 @@ module chv_code_check #(
     gap = 1'b0;
     desc_count = {DESC_CNT_W{1'b0}};
     for (d = 0; d < CPW; d = d + 1) begin
-      weight = row_weight[d*`CHV_WEIGHT_W+:`CHV_WEIGHT_W];
-      weight_bad[d] = row_desc_valid[d] && ((weight == 0) || (weight > `CHV_MAX_WEIGHT));
-      overflow_bad[d] = row_desc_valid[d] && (gap || (prefix[d*SUM_W+:SUM_W] > LANES));
-      range_bad[d] = row_desc_valid[d] &&
-          (row_check_oor[d] || ({{(12 - CHK_W) {1'b0}}, row_check[d*CHK_W+:CHK_W]} >= m_reg));
+      weight = l_weight_reg[d*`CHV_WEIGHT_W+:`CHV_WEIGHT_W];
+      weight_bad[d] = l_desc_valid_reg[d] && ((weight == 0) || (weight > `CHV_MAX_WEIGHT));
+      overflow_bad[d] = l_desc_valid_reg[d] && (gap || (prefix[d*SUM_W+:SUM_W] > LANES));
+      range_bad[d] = l_desc_valid_reg[d] &&
+          (l_check_oor_reg[d] || ({{(12 - CHK_W) {1'b0}}, l_check_reg[d*CHK_W+:CHK_W]} >= m_reg));
       pair_repeat[d] = 1'b0;
       for (e = 0; e < d; e = e + 1) begin
-        if (row_desc_valid[e] && (row_check[e*CHK_W+:CHK_W] == row_check[d*CHK_W+:CHK_W])) begin
-          pair_repeat[d] = row_desc_valid[d];
+        if (l_desc_valid_reg[e] && (l_check_reg[e*CHK_W+:CHK_W] == l_check_reg[d*CHK_W+:CHK_W])) begin
+          pair_repeat[d] = l_desc_valid_reg[d];
         end
       end
-      if (!row_desc_valid[d]) begin
+      if (!l_desc_valid_reg[d]) begin
         gap = 1'b1;
       end
-      desc_count = desc_count + {{(DESC_CNT_W - 1) {1'b0}}, row_desc_valid[d]};
+      desc_count = desc_count + {{(DESC_CNT_W - 1) {1'b0}}, l_desc_valid_reg[d]};
     end
 
     for (d = 1; d < CPW; d = d + 1) begin
@@ -183,11 +196,11 @@ module chv_code_check #(
     // active slots form a prefix, so the slot checks run on every slot and are cut at the
     // row total after the priority encode, which keeps the prefix sum off that path
     for (j = 0; j < LANES; j = j + 1) begin
-      active[j]   = (j < total);
-      var_bad[j]  = row_var_oor[j] || ({{(13 - VAR_W) {1'b0}}, row_var[j*VAR_W+:VAR_W]} >= n_reg);
+      active[j] = (j < total);
+      var_bad[j]  = l_var_oor_reg[j] || ({{(13 - VAR_W) {1'b0}}, l_var_reg[j*VAR_W+:VAR_W]} >= n_reg);
       bank_bad[j] = 1'b0;
       for (i = 0; i < j; i = i + 1) begin
-        if (row_var[i*VAR_W+:BANK_W] == row_var[j*VAR_W+:BANK_W]) begin
+        if (l_var_reg[i*VAR_W+:BANK_W] == l_var_reg[j*VAR_W+:BANK_W]) begin
           bank_bad[j] = 1'b1;
         end
       end
@@ -330,7 +343,7 @@ module chv_code_check #(
   wire totals_edges_bad;
   wire totals_checks_bad;
 
-  assign drained = !a_valid_reg && !b_valid_reg && !c_valid_reg;
+  assign drained = !a_valid_reg && !l_valid_reg && !b_valid_reg && !c_valid_reg;
   assign issue = ((state_reg == PASS_FORWARD) && !fault_reg) || (state_reg == PASS_BACKWARD);
   assign last_issue = (state_reg == PASS_FORWARD) ? (issue_row_reg == w_reg[ROW_W-1:0] - 1'b1) :
       (issue_row_reg == {ROW_W{1'b0}});
@@ -427,11 +440,13 @@ module chv_code_check #(
   always @(posedge clk) begin
     if (!rst_n) begin
       a_valid_reg <= 1'b0;
+      l_valid_reg <= 1'b0;
       b_valid_reg <= 1'b0;
       c_valid_reg <= 1'b0;
     end else begin
       a_valid_reg <= issue;
-      b_valid_reg <= a_valid_reg;
+      l_valid_reg <= a_valid_reg;
+      b_valid_reg <= l_valid_reg;
       c_valid_reg <= b_valid_reg;
     end
   end
@@ -441,14 +456,24 @@ module chv_code_check #(
     a_forward_reg <= (state_reg == PASS_FORWARD);
     a_row_reg <= issue_row_reg;
 
-    b_forward_reg <= a_forward_reg;
-    b_row_reg <= a_row_reg;
-    b_var_reg <= row_var;
+    l_forward_reg <= a_forward_reg;
+    l_row_reg <= a_row_reg;
+    l_var_reg <= row_var;
+    l_var_oor_reg <= row_var_oor;
+    l_check_reg <= row_check;
+    l_check_oor_reg <= row_check_oor;
+    l_weight_reg <= row_weight;
+    l_desc_valid_reg <= row_desc_valid;
+    l_layer_end_reg <= row_layer_end;
+
+    b_forward_reg <= l_forward_reg;
+    b_row_reg <= l_row_reg;
+    b_var_reg <= l_var_reg;
     b_active_reg <= active;
-    b_check_reg <= row_check;
-    b_desc_valid_reg <= row_desc_valid;
+    b_check_reg <= l_check_reg;
+    b_desc_valid_reg <= l_desc_valid_reg;
     b_pair_repeat_reg <= pair_repeat;
-    b_layer_end_reg <= row_layer_end;
+    b_layer_end_reg <= l_layer_end_reg;
     b_early_fault_reg <= early_fault;
     b_early_err_reg <= early_err;
     b_early_index_reg <= early_index;
