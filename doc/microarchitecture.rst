@@ -53,10 +53,10 @@ DE      decode        memory outputs valid; ``chv_code`` decodes the row into
                       of the row's checks; ``chv_vnu`` maps lanes to banks
 RD      read          ``chv_vnu`` checks pending bits, reads posteriors and
                       previous hard decisions through the read crossbar (with
-                      bypass from WB), sets pending bits, forms Q and the
-                      6-bit messages; ``chv_cnu`` forms ``rd_r_old``
+                      bypass from WB), sets pending bits, forms Q;
+                      ``chv_cnu`` forms ``rd_r_old``
 SC      scan          ``chv_cnu`` compares the lanes of each check on
-                      ``sc_msg`` and forms R_new and the new check state
+                      ``sc_q`` and forms R_new and the new check state
 WB      write back    ``chv_cnu`` drives ``wb_r_new``, normalizes the check
                       state and writes it;
                       ``chv_vnu`` writes ``sat8(Q + R_new)``, clears pending
@@ -136,13 +136,15 @@ initialization clears every variable's state.
 Scan stage
 ~~~~~~~~~~
 
-The scan is inside the posterior loop, so it is built for depth. Every lane
-compares its magnitude ``|sc_msg|`` with each lane up to 15 positions away
-in one level. Lanes of another check, inactive lanes and lanes of invalid
-descriptors are masked out by static terms from the RD registers. The lower
-lane wins a tie, so the lowest position of the check wins, as in a scan. A lane that loses
-to no lane of its check is the check's first lane, and a lane that loses to
-exactly one is its second lane.
+The scan is inside the posterior loop, so it is built for depth. ``chv_vnu``
+registers Q unsaturated, and ``chv_cnu`` forms the message magnitude
+``min(|Q|, 31)`` and the sign from it, which takes the 6-bit clamp out of the
+RD end of the loop. Every lane compares this magnitude with each lane up to 15
+positions away in one level. Lanes of another check, inactive lanes and lanes
+of invalid descriptors are masked out by static terms from the RD registers.
+The lower lane wins a tie, so the lowest position of the check wins, as in a
+scan. A lane that loses to no lane of its check is the check's first lane, and
+a lane that loses to exactly one is its second lane.
 
 R_new of a lane is the normalized magnitude of the check's first lane, or of
 its second lane for the first lane itself, or ``norm(31)`` in a check of
@@ -233,7 +235,8 @@ Signal              From, to      Stage   Meaning
 ``rd_r_old``        cnu, vnu      RD      6-bit signed R_old per lane (comb.), zero
                                           when ``rd_zero_r``
 ``rd_desc_synd``    synd, cnu     RD      syndrome bit per descriptor (reg.)
-``sc_msg``          vnu, cnu      SC      ``sat6(Q)`` per lane (reg.)
+``sc_q``            vnu, cnu      SC      9-bit signed Q per lane, not saturated
+                                          (reg.)
 ``wb_r_new``        cnu, vnu      WB      6-bit signed R_new per lane (comb.)
 ``pa_hd_new``       vnu, synd     PA      hard decision after the update (reg.)
 ``pa_prev_hd``      vnu, synd     PA      h(v) read in RD (reg.)

@@ -37,8 +37,8 @@ module chv_cnu #(
     output wire [                         LANES*`CHV_MSG_W-1:0] rd_r_old,
 
     // scan
-    input wire                        sc_valid,
-    input wire [LANES*`CHV_MSG_W-1:0] sc_msg,
+    input wire                      sc_valid,
+    input wire [LANES*`CHV_Q_W-1:0] sc_q,
 
     // write back
     input  wire                                                 wb_valid,
@@ -52,6 +52,7 @@ module chv_cnu #(
 
   localparam MSG_W = `CHV_MSG_W;
   localparam MAG_W = `CHV_MAG_W;
+  localparam Q_W = `CHV_Q_W;
   localparam POS_W = `CHV_POS_W;
   localparam [MAG_W-1:0] MAG_MAX = `CHV_MSG_MAX;
 
@@ -316,14 +317,19 @@ module chv_cnu #(
     end
   end
 
-  // lane magnitudes
+  // lane magnitudes of sat6(Q), the clamp in parallel with a negation of the low bits
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_leaf
-      wire [MSG_W-1:0] message;
+      wire [  Q_W-1:0] q;
+      wire [MAG_W-1:0] low;
+      wire             over;
 
-      assign message = sc_msg[lane*MSG_W+:MSG_W];
-      assign sc_lane_neg[lane] = message[MSG_W-1];
-      assign sc_mag[lane*MAG_W+:MAG_W] = message[MSG_W-1] ? -message[MAG_W-1:0] : message[MAG_W-1:0];
+      assign q = sc_q[lane*Q_W+:Q_W];
+      assign low = q[Q_W-1] ? -q[MAG_W-1:0] : q[MAG_W-1:0];
+      assign over = q[Q_W-1] ? ((q[Q_W-1:MAG_W] != {(Q_W - MAG_W) {1'b1}}) || (q[MAG_W-1:0] == 0)) :
+          (q[Q_W-1:MAG_W] != 0);
+      assign sc_lane_neg[lane] = q[Q_W-1];
+      assign sc_mag[lane*MAG_W+:MAG_W] = over ? MAG_MAX : low;
       assign sc_pair[lane*PAIR_W+:PAIR_W] = make_pair(
           normalize(job_norm, sc_mag[lane*MAG_W+:MAG_W])
       );

@@ -197,7 +197,7 @@ module chv_top #(
 
   // messages between the variable and check units
   wire [  LANES*`CHV_MSG_W-1:0] rd_r_old;
-  wire [  LANES*`CHV_MSG_W-1:0] sc_msg;
+  wire [    LANES*`CHV_Q_W-1:0] sc_q;
   wire [  LANES*`CHV_MSG_W-1:0] wb_r_new;
   wire [               CPW-1:0] rd_desc_synd;
 
@@ -424,7 +424,7 @@ module chv_top #(
       .rd_desc_synd  (rd_desc_synd),
       .rd_r_old      (rd_r_old),
       .sc_valid      (sc_valid),
-      .sc_msg        (sc_msg),
+      .sc_q          (sc_q),
       .wb_valid      (wb_valid),
       .wb_row        (wb_row),
       .wb_parity     (wb_parity),
@@ -461,7 +461,7 @@ module chv_top #(
       .force_var     (force_var),
       .force_prior   (force_prior),
       .sc_valid      (sc_valid),
-      .sc_msg        (sc_msg),
+      .sc_q          (sc_q),
       .wb_valid      (wb_valid),
       .wb_parity     (wb_parity),
       .wb_r_new      (wb_r_new),

@@ -29,7 +29,7 @@ module chv_vnu #(
     force_var,
     force_prior,
     sc_valid,
-    sc_msg,
+    sc_q,
     wb_valid,
     wb_parity,
     wb_r_new,
@@ -69,8 +69,6 @@ module chv_vnu #(
   localparam FLAG_W = 3 + DESC_W;
   localparam OFFER_W = 1 + COUNT_W;
 
-  localparam signed [Q_W-1:0] Q_MSG_MAX = `CHV_MSG_MAX;
-  localparam signed [Q_W-1:0] Q_MSG_MIN = -`CHV_MSG_MAX;
   localparam signed [SUM_W-1:0] SUM_POST_MAX = `CHV_POST_MAX;
   localparam signed [SUM_W-1:0] SUM_POST_MIN = -`CHV_POST_MAX;
   localparam signed [Q_W-1:0] Q_FORCE_STEP = `CHV_MSG_MAX;
@@ -99,7 +97,7 @@ module chv_vnu #(
   input wire [VAR_W-1:0] force_var;
   input wire [PRIOR_W-1:0] force_prior;
   input wire sc_valid;
-  output wire [LANES*MSG_W-1:0] sc_msg;
+  output wire [LANES*Q_W-1:0] sc_q;
   input wire wb_valid;
   input wire wb_parity;
   input wire [LANES*MSG_W-1:0] wb_r_new;
@@ -150,7 +148,6 @@ module chv_vnu #(
   reg  [    LANES*BROW_W-1:0] rd_bank_row_reg;
 
   // SC stage registers
-  reg  [     LANES*MSG_W-1:0] sc_msg_reg;
   reg  [    LANES*POST_W-1:0] sc_post_old_reg;
   reg  [       LANES*Q_W-1:0] sc_q_reg;
   reg  [           LANES-1:0] sc_hd_old_reg;
@@ -225,7 +222,6 @@ module chv_vnu #(
   // per-lane results
   wire [    LANES*POST_W-1:0] rd_post_base;
   wire [       LANES*Q_W-1:0] rd_q;
-  wire [     LANES*MSG_W-1:0] rd_msg;
   wire [           LANES-1:0] rd_hd_old;
   wire [           LANES-1:0] rd_prev_hd;
   wire [           LANES-1:0] wb_hd_new;
@@ -360,8 +356,6 @@ module chv_vnu #(
       assign q = $signed({post[POST_W-1], post}) - (post[POST_W-1] ? r_up : r_down);
 
       assign rd_q[lane*Q_W+:Q_W] = q;
-      assign rd_msg[lane*MSG_W+:MSG_W] = (q > Q_MSG_MAX) ? Q_MSG_MAX[MSG_W-1:0] :
-          (q < Q_MSG_MIN) ? Q_MSG_MIN[MSG_W-1:0] : q[MSG_W-1:0];
       assign rd_hd_old[lane] = post[POST_W-1];
       assign rd_prev_hd[lane] = rd_lane_data[lane*(POST_W+1)+POST_W];
     end
@@ -369,7 +363,6 @@ module chv_vnu #(
 
   always @(posedge clk) begin
     if (sc_load) begin
-      sc_msg_reg         <= rd_msg;
       sc_post_old_reg    <= rd_post_base;
       sc_q_reg           <= rd_q;
       sc_hd_old_reg      <= rd_hd_old;
@@ -384,7 +377,9 @@ module chv_vnu #(
     end
   end
 
-  assign sc_msg = sc_msg_reg;
+  // Q leaves unsaturated, chv_cnu forms the message magnitude in SC to keep the clamp off the
+  // posterior loop
+  assign sc_q = sc_q_reg;
 
   always @(posedge clk) begin
     if (wb_load) begin

@@ -27,8 +27,8 @@ module chv_cnu_sva #(
     input logic [LANES+(LANES/4)*(2*`CHV_MAG_W+`CHV_POS_W)-1:0] rd_cs_used,
     input logic [                         LANES*`CHV_MSG_W-1:0] rd_r_old,
 
-    input logic                        sc_valid,
-    input logic [LANES*`CHV_MSG_W-1:0] sc_msg,
+    input logic                      sc_valid,
+    input logic [LANES*`CHV_Q_W-1:0] sc_q,
 
     input logic                                                 wb_valid,
     input logic [                            $clog2(W_MAX)-1:0] wb_row,
@@ -45,7 +45,8 @@ module chv_cnu_sva #(
   localparam MSG_W = `CHV_MSG_W;
   localparam MAG_W = `CHV_MAG_W;
   localparam POS_W = `CHV_POS_W;
-  localparam [MSG_W-1:0] MSG_MIN = -(`CHV_MSG_MAX + 1);
+  localparam Q_W = `CHV_Q_W;
+  localparam int Q_LIMIT = `CHV_POST_MAX + `CHV_MSG_MAX;
 
   // descriptor field layout of chv_cnu
   localparam CS_POS_LSB = 0;
@@ -155,15 +156,15 @@ module chv_cnu_sva #(
   logic [LANES*MSG_W-1:0] expected_r_old;
   logic                   r_old_match;
   logic                   r_old_zero;
-  logic                   sc_msg_in_range;
+  logic                   sc_q_in_range;
 
   assign sc_same_row = sc_valid && (sc_row == rd_row);
   assign expected_r_old = (state_wr_en && (wb_row == rd_row)) ? wb_r_new : shadow_r[rd_row];
 
   always_comb begin
-    r_old_match     = 1'b1;
-    r_old_zero      = 1'b1;
-    sc_msg_in_range = 1'b1;
+    r_old_match   = 1'b1;
+    r_old_zero    = 1'b1;
+    sc_q_in_range = 1'b1;
     for (int i = 0; i < LANES; i++) begin
       if (rd_lane_valid[i] && (rd_r_old[i*MSG_W+:MSG_W] !== expected_r_old[i*MSG_W+:MSG_W])) begin
         r_old_match = 1'b0;
@@ -171,8 +172,12 @@ module chv_cnu_sva #(
       if (rd_lane_valid[i] && (rd_r_old[i*MSG_W+:MSG_W] !== '0)) begin
         r_old_zero = 1'b0;
       end
-      if (sc_lane_valid[i] && (sc_msg[i*MSG_W+:MSG_W] == MSG_MIN)) begin
-        sc_msg_in_range = 1'b0;
+      if (sc_lane_valid[i] && ((int'($signed(
+              sc_q[i*Q_W+:Q_W]
+          )) > Q_LIMIT) || (int'($signed(
+              sc_q[i*Q_W+:Q_W]
+          )) < -Q_LIMIT))) begin
+        sc_q_in_range = 1'b0;
       end
     end
   end
@@ -236,8 +241,8 @@ module chv_cnu_sva #(
   r_new_matches_written_row :
   assert property (@(posedge clk) disable iff (!rst_n) state_wr_en |-> r_new_from_state);
 
-  sc_msg_is_sat6 :
-  assert property (@(posedge clk) disable iff (!rst_n) sc_valid |-> sc_msg_in_range);
+  sc_q_within_posterior_and_message :
+  assert property (@(posedge clk) disable iff (!rst_n) sc_valid |-> sc_q_in_range);
 
   r_old_zero_in_first_sweep :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -296,7 +301,7 @@ bind chv_cnu chv_cnu_sva #(
     .rd_cs_used    (rd_cs_used),
     .rd_r_old      (rd_r_old),
     .sc_valid      (sc_valid),
-    .sc_msg        (sc_msg),
+    .sc_q          (sc_q),
     .wb_valid      (wb_valid),
     .wb_row        (wb_row),
     .wb_parity     (wb_parity),

@@ -13,6 +13,7 @@ module tb_cnu;
   localparam int ROW_W = $clog2(W_MAX);
   localparam int POS_W = `CHV_POS_W;
   localparam int MSG_W = `CHV_MSG_W;
+  localparam int Q_W = `CHV_Q_W;
   localparam int MSG_MAX = `CHV_MSG_MAX;
   localparam int POST_MAX = `CHV_POST_MAX;
   localparam int MAX_WEIGHT = `CHV_MAX_WEIGHT;
@@ -47,6 +48,7 @@ module tb_cnu;
     int sweep;
     int r_old[LANES];
     int msg[LANES];
+    int q[LANES];
     int r_new[LANES];
   } flight_t;
 
@@ -69,7 +71,7 @@ module tb_cnu;
   logic [         CPW-1:0] rd_desc_synd = '0;
   wire  [ LANES*MSG_W-1:0] rd_r_old;
   logic                    sc_valid = 1'b0;
-  logic [ LANES*MSG_W-1:0] sc_msg = '0;
+  logic [   LANES*Q_W-1:0] sc_q = '0;
   logic                    wb_valid = 1'b0;
   logic [       ROW_W-1:0] wb_row = '0;
   logic                    wb_parity = 1'b0;
@@ -106,7 +108,7 @@ module tb_cnu;
       .rd_desc_synd  (rd_desc_synd),
       .rd_r_old      (rd_r_old),
       .sc_valid      (sc_valid),
-      .sc_msg        (sc_msg),
+      .sc_q          (sc_q),
       .wb_valid      (wb_valid),
       .wb_row        (wb_row),
       .wb_parity     (wb_parity),
@@ -280,6 +282,7 @@ module tb_cnu;
     for (int slot = 0; slot < LANES; slot++) begin
       entry.r_old[slot] = 0;
       entry.msg[slot]   = $urandom_range(62) - MSG_MAX;
+      entry.q[slot]     = $urandom_range(2 * (POST_MAX + MSG_MAX)) - POST_MAX - MSG_MAX;
       entry.r_new[slot] = 0;
     end
 
@@ -301,6 +304,7 @@ module tb_cnu;
       for (int j = 0; j < row.weight[d]; j++) begin
         lane = row.start[d] + j;
         q[lane] = post[row.var_index[lane]] - entry.r_old[lane];
+        entry.q[lane] = q[lane];
         entry.msg[lane] = sat6(q[lane]);
         magnitude = (entry.msg[lane] < 0) ? -entry.msg[lane] : entry.msg[lane];
         sign_all ^= entry.msg[lane] < 0;
@@ -383,9 +387,8 @@ module tb_cnu;
 
     sc_valid = sc.valid;
     for (int lane = 0; lane < LANES; lane++) begin
-      if (sc.valid && !sc.parity && lane < rows[sc.row].slots)
-        sc_msg[lane*MSG_W+:MSG_W] = sc.msg[lane];
-      else sc_msg[lane*MSG_W+:MSG_W] = $urandom_range(62) - MSG_MAX;
+      if (sc.valid && !sc.parity && lane < rows[sc.row].slots) sc_q[lane*Q_W+:Q_W] = sc.q[lane];
+      else sc_q[lane*Q_W+:Q_W] = $urandom_range(2 * (POST_MAX + MSG_MAX)) - POST_MAX - MSG_MAX;
     end
 
     wb_valid  = wb.valid;

@@ -17,6 +17,7 @@ module tb_vnu;
   localparam int CORR_WORD_W = $clog2(CORR_WORDS);
   localparam int PRIOR_W = `CHV_PRIOR_W;
   localparam int MSG_W = `CHV_MSG_W;
+  localparam int Q_W = `CHV_Q_W;
   localparam int COUNT_W = `CHV_COUNT_W;
   localparam int MSG_MAX = `CHV_MSG_MAX;
   localparam int POST_MAX = `CHV_POST_MAX;
@@ -57,6 +58,7 @@ module tb_vnu;
     int sweep;
     int r_old[LANES];
     int msg[LANES];
+    int q[LANES];
     int r_new[LANES];
     int post_new[LANES];
     bit hd_new[LANES];
@@ -83,7 +85,7 @@ module tb_vnu;
   logic                     rd_parity = 1'b0;
   logic [  LANES*MSG_W-1:0] rd_r_old = '0;
   logic                     sc_valid = 1'b0;
-  wire  [  LANES*MSG_W-1:0] sc_msg;
+  wire  [    LANES*Q_W-1:0] sc_q;
   logic                     wb_valid = 1'b0;
   logic                     wb_parity = 1'b0;
   logic [  LANES*MSG_W-1:0] wb_r_new = '0;
@@ -136,7 +138,7 @@ module tb_vnu;
       .force_var     ('0),
       .force_prior   ('0),
       .sc_valid      (sc_valid),
-      .sc_msg        (sc_msg),
+      .sc_q          (sc_q),
       .wb_valid      (wb_valid),
       .wb_parity     (wb_parity),
       .wb_r_new      (wb_r_new),
@@ -391,6 +393,7 @@ module tb_vnu;
         end
         hd_old[lane] = post[v] < 0;
         q[lane] = post[v] - entry.r_old[lane];
+        entry.q[lane] = q[lane];
         entry.msg[lane] = sat6(q[lane]);
         magnitude = (entry.msg[lane] < 0) ? -entry.msg[lane] : entry.msg[lane];
         sign_all ^= entry.msg[lane] < 0;
@@ -515,8 +518,8 @@ module tb_vnu;
 
     if (sc.valid && !sc.parity) begin
       for (int lane = 0; lane < rows[sc.row].slots; lane++) begin
-        if (sc_msg[lane*MSG_W+:MSG_W] !== MSG_W'(sc.msg[lane]))
-          report("sc_msg", sc, lane, int'($signed(sc_msg[lane*MSG_W+:MSG_W])), sc.msg[lane]);
+        if (sc_q[lane*Q_W+:Q_W] !== Q_W'(sc.q[lane]))
+          report("sc_q", sc, lane, int'($signed(sc_q[lane*Q_W+:Q_W])), sc.q[lane]);
       end
     end
 
