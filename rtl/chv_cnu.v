@@ -151,6 +151,7 @@ module chv_cnu #(
   reg     [     CS_ROW_W-1:0] rd_cs_reg;
   reg     [     CS_ROW_W-1:0] rd_cs_used;
   wire                        rd_fwd_now;
+  wire                        rd_fwd_data;
   wire    [        LANES-1:0] rd_lane_head;
   wire    [        LANES-1:0] rd_lane_keep;
   wire    [        LANES-1:0] rd_lane_single;
@@ -207,9 +208,13 @@ module chv_cnu #(
   // rows), so a write of the same row replaces the data in DE and in RD, from a register for a
   // write that met the read or came during a stall, and directly for a write in the cycle the
   // row leaves its stage.
-  assign is_fwd_now = state_wr_en & (wb_row == is_row);
-  assign de_fwd_now = state_wr_en & (wb_row == de_row);
-  assign rd_fwd_now = state_wr_en & (wb_row == rd_row);
+  assign is_fwd_now  = state_wr_en & (wb_row == is_row);
+  assign de_fwd_now  = state_wr_en & (wb_row == de_row);
+  assign rd_fwd_now  = state_wr_en & (wb_row == rd_row);
+
+  // The RD row takes the data of a same-row WB write without pipe_adv_back, which keeps the hold
+  // decision off the r_old path. RD never advances while WB is held.
+  assign rd_fwd_data = wb_valid & ~wb_parity & (wb_row == rd_row);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -259,7 +264,7 @@ module chv_cnu #(
       rd_cs_used = {CS_ROW_W{1'b0}};
     end else if (rd_restore) begin
       rd_cs_used = rd_snap_cs;
-    end else if (rd_fwd_now) begin
+    end else if (rd_fwd_data) begin
       rd_cs_used = state_wr_data;
     end else begin
       rd_cs_used = rd_cs_reg;

@@ -15,6 +15,7 @@ set timing_paths {
   {snapshot_restore {u_bt.u_snap.*} {} {u_cnu.* u_vnu.*}}
   {snapshot_capture {u_cnu.wb_* u_vnu.wb_*} {} {u_bt.u_snap.*}}
   {forcing {u_bt.cand_reg* u_bt.force_prior_reg* u_bt.u_pipe.*} {} {u_vnu.sc_q_reg*}}
+  {queue_to_q {u_regs_q.*} {} {u_vnu.sc_q_reg*}}
   {oscillation_in {u_vnu.* u_bt.*} {} {u_osc.*}}
   {oscillation_sort {u_osc.*} {} {u_osc.*}}
   {oscillation_out {u_osc.*} {} {u_bt.*}}
