@@ -310,29 +310,43 @@ module chv_code_check #(
     end
   end
 
+  // lowest set bit by a tree of halves, whose depth grows with the log of the width, 0 when no
+  // bit is set
   function [7:0] lowest_desc;
     input [CPW-1:0] bits;
-    integer k;
+    reg [CPW-1:0] any;
+    reg [CPW*8-1:0] index;
+    integer span;
+    integer node;
     begin
-      lowest_desc = 8'd0;
-      for (k = CPW - 1; k >= 0; k = k - 1) begin
-        if (bits[k]) begin
-          lowest_desc = k[7:0];
+      any   = bits;
+      index = {(CPW * 8) {1'b0}};
+      for (span = 2; span <= CPW; span = span * 2) begin
+        for (node = 0; node < CPW / span; node = node + 1) begin
+          index[node*8+:8] = any[2*node] ? index[2*node*8+:8] : index[(2*node+1)*8+:8] | span[8:1];
+          any[node] = any[2*node] | any[2*node+1];
         end
       end
+      lowest_desc = any[0] ? index[7:0] : 8'd0;
     end
   endfunction
 
   function [7:0] lowest_slot;
     input [LANES-1:0] bits;
-    integer k;
+    reg [LANES-1:0] any;
+    reg [LANES*8-1:0] index;
+    integer span;
+    integer node;
     begin
-      lowest_slot = 8'd0;
-      for (k = LANES - 1; k >= 0; k = k - 1) begin
-        if (bits[k]) begin
-          lowest_slot = k[7:0];
+      any   = bits;
+      index = {(LANES * 8) {1'b0}};
+      for (span = 2; span <= LANES; span = span * 2) begin
+        for (node = 0; node < LANES / span; node = node + 1) begin
+          index[node*8+:8] = any[2*node] ? index[2*node*8+:8] : index[(2*node+1)*8+:8] | span[8:1];
+          any[node] = any[2*node] | any[2*node+1];
         end
       end
+      lowest_slot = any[0] ? index[7:0] : 8'd0;
     end
   endfunction
 
