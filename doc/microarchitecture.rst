@@ -106,13 +106,14 @@ the exact parities that sweep j evaluated on e_{j-1}, so it is X_{j-1}, and
 every decision that depends on a count is taken for sweep j - 1 at this
 boundary. In order:
 
-1. Exact path, when sweep j is not the first of its phase: ``sum_exact`` is
-   zero, the job ends with success and the last hard-decision array
-   (e_{j-1}) is copied to the best array.
-2. Fast path: ``sum_unsat`` and ``sum_late`` are both zero, the job ends
-   with success and the posterior signs (e_j) are copied to the best array.
-3. Decision for sweep j - 1, when sweep j is not the first of its phase:
-   a count below the job-wide minimum sets the minimum and copies the last
+1. Exact path. When sweep j is not the first of its phase and
+   ``sum_exact`` is zero, the job ends with success and the last
+   hard-decision array (e_{j-1}) is copied to the best array.
+2. Fast path. When ``sum_unsat`` and ``sum_late`` are both zero, the job
+   ends with success and the posterior signs (e_j) are copied to the best
+   array.
+3. Decision for sweep j - 1, when sweep j is not the first of its phase. A
+   count below the job-wide minimum sets the minimum and copies the last
    array to the best array, and a count below the level minimum keeps the
    captured snapshot of sweep j - 1 and its list (see `Slot map and
    capture`_).
@@ -471,7 +472,10 @@ sweep j + 1, or during the pass after sweep j, belongs to sweep j.
 ``chv_bt_decide`` keeps a queue of list saves in summary order, one entry
 per summary, marked when that summary's decision kept its spare. The list
 that arrives for a marked entry is written to the level being built. Lists
-of first sweeps and of sweeps that are not kept are dropped. ``seed_load``
+of first sweeps and of sweeps that are not kept are dropped. A job start
+clears the marks but not the entries, because the list of the summary that
+ended the previous job can arrive after the next job has started. That list
+then meets its own unmarked entry and is dropped. ``seed_load``
 loads the LFSR at job start. ``forced_mask`` and ``forced_var`` hold the
 candidates forced on the current path and are stable during a sweep and its
 pass.
@@ -492,8 +496,9 @@ E      list of the first ``job_k`` entries formed from the running list
 =====  ==================================================================
 
 The list registers load at the end of E. Sweeps of one row are still at
-least two cycles apart because of the hold at WB, so at most four list
-saves are pending in ``chv_bt_decide``.
+least two cycles apart, because the row reads the variables that the same
+row of the previous sweep writes and stalls one cycle in RD behind it. At
+most four list saves are therefore pending in ``chv_bt_decide``.
 
 Search controller
 ~~~~~~~~~~~~~~~~~

@@ -51,6 +51,8 @@ module chv_bt_decide #(
   localparam MIN_W = U_W + 1;
   localparam SLOTS = SNAPSHOTS + 2;
   localparam MAP_W = SLOTS * SLOT_W;
+  localparam SPARE_0 = SNAPSHOTS;
+  localparam SPARE_1 = SNAPSHOTS + 1;
   localparam SAVES = 4;
   localparam SAVES_W = $clog2(SAVES + 1);
 
@@ -106,7 +108,7 @@ module chv_bt_decide #(
       trial_min_reg <= {MIN_W{1'b1}};
       trial_best_reg <= 1'b0;
     end else if (trial_launch) begin
-      trial_min_reg <= {1'b0, launch_u};
+      trial_min_reg  <= {1'b0, launch_u};
       trial_best_reg <= 1'b0;
     end else begin
       min_u_reg <= min_u_next;
@@ -116,14 +118,30 @@ module chv_bt_decide #(
   end
 
   // slot map
+  reg  [SLOT_W-1:0] level_slot;
+  reg  [SLOT_W-1:0] restore_slot_sel;
   wire [SLOT_W-1:0] decided_slot;
-  wire [SLOT_W-1:0] level_slot;
   wire [SLOT_W-1:0] free_slot;
 
-  assign decided_slot = map_reg[(SNAPSHOTS+spare_reg)*SLOT_W+:SLOT_W];
-  assign free_slot = map_reg[(SNAPSHOTS+!spare_reg)*SLOT_W+:SLOT_W];
-  assign level_slot = map_reg[build_level*SLOT_W+:SLOT_W];
-  assign restore_slot = map_reg[restore_level*SLOT_W+:SLOT_W];
+  assign decided_slot = spare_reg ? map_reg[SPARE_1*SLOT_W+:SLOT_W] : map_reg[SPARE_0*SLOT_W+:SLOT_W];
+  assign free_slot = spare_reg ? map_reg[SPARE_0*SLOT_W+:SLOT_W] : map_reg[SPARE_1*SLOT_W+:SLOT_W];
+
+  integer level;
+
+  always @* begin
+    level_slot = map_reg[0+:SLOT_W];
+    restore_slot_sel = map_reg[0+:SLOT_W];
+    for (level = 1; level < SNAPSHOTS; level = level + 1) begin
+      if (build_level == level[SNAP_W-1:0]) begin
+        level_slot = map_reg[level*SLOT_W+:SLOT_W];
+      end
+      if (restore_level == level[SNAP_W-1:0]) begin
+        restore_slot_sel = map_reg[level*SLOT_W+:SLOT_W];
+      end
+    end
+  end
+
+  assign restore_slot = restore_slot_sel;
 
   integer slot;
 
@@ -133,8 +151,16 @@ module chv_bt_decide #(
         map_reg[slot*SLOT_W+:SLOT_W] <= slot[SLOT_W-1:0];
       end
     end else if (keep) begin
-      map_reg[build_level*SLOT_W+:SLOT_W] <= decided_slot;
-      map_reg[(SNAPSHOTS+spare_reg)*SLOT_W+:SLOT_W] <= level_slot;
+      for (slot = 0; slot < SNAPSHOTS; slot = slot + 1) begin
+        if (build_level == slot[SNAP_W-1:0]) begin
+          map_reg[slot*SLOT_W+:SLOT_W] <= decided_slot;
+        end
+      end
+      if (spare_reg) begin
+        map_reg[SPARE_1*SLOT_W+:SLOT_W] <= level_slot;
+      end else begin
+        map_reg[SPARE_0*SLOT_W+:SLOT_W] <= level_slot;
+      end
     end
   end
 
@@ -163,17 +189,24 @@ module chv_bt_decide #(
   assign saves_done = (save_count_reg == {SAVES_W{1'b0}});
   assign save_en = list_valid & ~saves_done & save_bits_reg[0];
 
+  // The count is not cleared at job start. A list of the previous job can still be on its way
+  // then, and it must meet its own entry, unmarked, so that it is dropped and no save slips.
   always @(posedge clk) begin
-    if (!rst_n || job_start) begin
+    if (!rst_n) begin
       save_bits_reg  <= {SAVES{1'b0}};
       save_count_reg <= {SAVES_W{1'b0}};
-    end else if (list_valid && !saves_done) begin
-      save_bits_reg  <= (save_bits_reg >> 1) |
-          ({{(SAVES - 1) {1'b0}}, keep} << (save_count_reg - 1'b1));
-      save_count_reg <= save_count_reg - 1'b1 + {{(SAVES_W - 1) {1'b0}}, summary};
-    end else if (summary) begin
-      save_bits_reg  <= save_bits_reg | ({{(SAVES - 1) {1'b0}}, keep} << save_count_reg);
-      save_count_reg <= save_count_reg + 1'b1;
+    end else begin
+      if (list_valid && !saves_done) begin
+        save_bits_reg  <= (save_bits_reg >> 1) |
+            ({{(SAVES - 1) {1'b0}}, keep} << (save_count_reg - 1'b1));
+        save_count_reg <= save_count_reg - 1'b1 + {{(SAVES_W - 1) {1'b0}}, summary};
+      end else if (summary) begin
+        save_bits_reg  <= save_bits_reg | ({{(SAVES - 1) {1'b0}}, keep} << save_count_reg);
+        save_count_reg <= save_count_reg + 1'b1;
+      end
+      if (job_start) begin
+        save_bits_reg <= {SAVES{1'b0}};
+      end
     end
   end
 

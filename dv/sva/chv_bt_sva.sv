@@ -11,77 +11,81 @@ module chv_bt_sva #(
     parameter SLOT_W        = 3,
     parameter SNAP_DATA_W   = 800
 ) (
-    input                     clk,
-    input                     rst_n,
-    input                     job_start,
-    input                     run_active,
-    input                     run_decoding,
-    input                     result_done,
-    input                     abort_run,
-    input                     pipe_adv_front,
-    input                     pipe_adv_back,
-    input                     rd_stall,
-    input                     wb_hold,
-    input                     drop,
-    input                     decide_go,
-    input                     is_valid,
-    input                     is_parity,
-    input [          W_W-1:0] code_w,
-    input [        ROW_W-1:0] is_row,
-    input                     de_valid,
-    input [        ROW_W-1:0] de_row,
-    input                     de_parity,
-    input [      SLOTS_W-1:0] de_slots,
-    input                     rd_valid,
-    input [        ROW_W-1:0] rd_row,
-    input                     rd_parity,
-    input                     sc_valid,
-    input                     wb_valid,
-    input [        ROW_W-1:0] wb_row,
-    input                     wb_first,
-    input                     wb_parity,
-    input                     pa_valid,
-    input                     os_valid,
-    input                     sum_valid,
-    input                     running,
-    input                     pass_active,
-    input                     copy_last,
-    input                     copy_best_post,
-    input                     copy_best_last,
-    input                     prior_rd_en,
-    input                     init_wr_en,
-    input                     res_valid,
-    input                     res_ready,
-    input [              7:0] run_limit,
-    input                     sweep_start,
-    input                     perf_sweep,
-    input [PERF_CYCLES_W-1:0] perf_cycles,
-    input [ PERF_SLOTS_W-1:0] perf_slots,
-    input                     record_push,
-    input [              2:0] record_count,
-    input                     boundary,
-    input                     snap_read,
-    input                     snap_write,
-    input                     de_restore,
-    input                     rd_restore,
-    input [  SNAP_DATA_W-1:0] snap_rdata,
-    input [  SNAP_DATA_W-1:0] rd_snap,
-    input                     capture_reg,
-    input [       SNAP_W-1:0] read_level,
-    input [       SLOT_W-1:0] read_slot,
-    input [       SLOT_W-1:0] write_slot,
+    input                            clk,
+    input                            rst_n,
+    input                            job_start,
+    input                            run_active,
+    input                            run_decoding,
+    input                            result_done,
+    input                            abort_run,
+    input                            pipe_adv_front,
+    input                            pipe_adv_back,
+    input                            rd_stall,
+    input                            wb_hold,
+    input                            drop,
+    input                            decide_go,
+    input                            is_valid,
+    input                            is_parity,
+    input [                 W_W-1:0] code_w,
+    input [               ROW_W-1:0] is_row,
+    input                            de_valid,
+    input [               ROW_W-1:0] de_row,
+    input                            de_parity,
+    input [             SLOTS_W-1:0] de_slots,
+    input                            rd_valid,
+    input [               ROW_W-1:0] rd_row,
+    input                            rd_parity,
+    input                            sc_valid,
+    input                            wb_valid,
+    input [               ROW_W-1:0] wb_row,
+    input                            wb_first,
+    input                            wb_parity,
+    input                            pa_valid,
+    input                            os_valid,
+    input                            sum_valid,
+    input                            running,
+    input                            pass_active,
+    input                            copy_last,
+    input                            copy_best_post,
+    input                            copy_best_last,
+    input                            prior_rd_en,
+    input                            init_wr_en,
+    input                            res_valid,
+    input                            res_ready,
+    input [                     7:0] run_limit,
+    input                            sweep_start,
+    input                            perf_sweep,
+    input [       PERF_CYCLES_W-1:0] perf_cycles,
+    input [        PERF_SLOTS_W-1:0] perf_slots,
+    input                            record_push,
+    input [                     2:0] record_count,
+    input                            boundary,
+    input                            snap_read,
+    input                            snap_write,
+    input                            de_restore,
+    input                            rd_restore,
+    input [         SNAP_DATA_W-1:0] snap_rdata,
+    input [         SNAP_DATA_W-1:0] rd_snap,
+    input                            capture_reg,
+    input [              SNAP_W-1:0] read_level,
+    input [              SLOT_W-1:0] read_slot,
+    input [              SLOT_W-1:0] write_slot,
     input [(SNAPSHOTS+2)*SLOT_W-1:0] slot_map,
-    input                     map_swap,
-    input                     summary,
-    input                     restore_sweep,
-    input [              2:0] depth,
-    input [             15:0] budget,
-    input [             15:0] trials,
-    input                     trial_go,
-    input                     search_busy,
-    input [       SNAP_W-1:0] level,
-    input                     list_valid,
-    input [              2:0] saves_owed
+    input                            map_swap,
+    input                            summary,
+    input                            restore_sweep,
+    input [                     2:0] depth,
+    input [                    15:0] budget,
+    input [                    15:0] trials,
+    input                            trial_go,
+    input                            trial_ready,
+    input                            launch_state,
+    input                            stop,
+    input                            search_busy,
+    input [              SNAP_W-1:0] level,
+    input                            list_valid,
+    input                            save_en,
+    input [                     2:0] saves_owed
 );
   // checks that look back a cycle start two edges after reset release, since
   // rst_n may rise on a clock edge and the past sample would predate the reset
@@ -171,11 +175,59 @@ module chv_bt_sva #(
     end
   end
 
+  // Drain from the issue of the last row of a sweep or pass to its summary. A sweep adds up to
+  // three cycles (the row ahead stalling, its own first row held at WB, its own stall), and two
+  // when W = 1, where the first row is never held. A pass adds none.
+  int unsigned ends_issued;
+  int unsigned ends_summed;
+  int unsigned end_issue_cycle[8];
+  int unsigned phase_end_cycle;
+
+  wire end_issue = is_valid & pipe_adv_front & ~drop & (is_row == code_w - 1);
+  wire [31:0] drain = cycle_now - end_issue_cycle[ends_summed%8];
+  wire [31:0] extra_drain_max = (code_w == 1) ? 2 : 3;
+  wire [31:0] drain_max = pass_active ? 6 : 6 + extra_drain_max;
+  wire [31:0] since_phase_end = cycle_now - phase_end_cycle;
+  wire restore_issue = snap_read & (is_row == 0);
+  wire natural_end = drop & ~stop & (running | boundary);
+
+  always @(posedge clk) begin
+    if (!rst_n || drop) begin
+      ends_issued <= 0;
+      ends_summed <= 0;
+    end else begin
+      if (end_issue) begin
+        end_issue_cycle[ends_issued%8] <= cycle_now;
+        ends_issued <= ends_issued + 1;
+      end
+      ends_summed <= ends_summed + summary;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (end_issue && !is_parity) begin
+      phase_end_cycle <= cycle_now;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n || !boundary) begin
       boundary_cycles <= 0;
     end else begin
       boundary_cycles <= boundary_cycles + 1;
+    end
+  end
+
+  // lists of the previous job still owed at a job start
+  int unsigned stale_lists;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stale_lists <= 0;
+    end else if (job_start) begin
+      stale_lists <= saves_owed - (list_valid && saves_owed != 0);
+    end else if (list_valid && stale_lists != 0) begin
+      stale_lists <= stale_lists - 1;
     end
   end
 
@@ -332,15 +384,22 @@ module chv_bt_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) map_is_permutation(slot_map));
 
   map_changes_only_by_swap :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled)
-      !$past(map_swap) |-> $stable(slot_map));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) !$past(
+      map_swap
+  ) |-> $stable(
+      slot_map
+  ));
 
   capture_never_writes_a_level :
-  assert property (@(posedge clk) disable iff (!rst_n) snap_write |-> !slot_is_level(slot_map, write_slot));
+  assert property (@(posedge clk) disable iff (!rst_n) snap_write |-> !slot_is_level(
+      slot_map, write_slot
+  ));
 
   capture_never_becomes_a_level :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_settled)
-      snap_write |=> !slot_is_level(slot_map, $past(write_slot)));
+      snap_write |=> !slot_is_level(
+      slot_map, $past(write_slot)
+  ));
 
   capture_never_writes_undecided :
   assert property (@(posedge clk) disable iff (!rst_n) snap_write |-> !write_hits_undecided);
@@ -394,6 +453,15 @@ module chv_bt_sva #(
   trial_only_below_budget :
   assert property (@(posedge clk) disable iff (!rst_n) trial_go |-> trials < budget);
 
+  go_only_at_launch :
+  assert property (@(posedge clk) disable iff (!rst_n) trial_go |-> launch_state && trial_ready);
+
+  ready_held_until_launch :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled)
+      trial_ready && !trial_go |=> stop || (trial_ready && $stable(
+      level
+  )));
+
   level_below_depth :
   assert property (@(posedge clk) disable iff (!rst_n) search_busy |-> level < depth);
 
@@ -402,9 +470,30 @@ module chv_bt_sva #(
   boundary_fits_restore_window :
   assert property (@(posedge clk) disable iff (!rst_n) boundary_cycles <= 9 + SNAPSHOTS);
 
-  saves_in_step :
+  summary_after_last_row :
   assert property (@(posedge clk) disable iff (!rst_n)
-      list_valid && run_decoding |-> saves_owed != 0);
+      summary |-> ends_summed < ends_issued && drain >= 6 && drain <= drain_max);
+
+  // from the issue of a phase's last row, W + 23 + e + p cycles to the issue of the next trial's
+  // first row and W + 20 + e + p to the end of the job, with p at most SNAPSHOTS - 1 pops
+  restore_window_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      restore_issue |-> since_phase_end <= code_w + 23 + extra_drain_max + SNAPSHOTS - 1);
+
+  restore_window_within_ic :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      restore_issue |-> since_phase_end - 1 <= 2 * code_w + 22 + SNAPSHOTS);
+
+  final_pass_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      natural_end |-> since_phase_end <= code_w + 20 + extra_drain_max + SNAPSHOTS - 1);
+
+  // also across a job start, when a list of the ended job may still be on its way
+  saves_in_step :
+  assert property (@(posedge clk) disable iff (!rst_n) list_valid |-> saves_owed != 0);
+
+  stale_list_never_saved :
+  assert property (@(posedge clk) disable iff (!rst_n) save_en && !job_start |-> stale_lists == 0);
 
   saves_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) saves_owed <= 4);
@@ -501,6 +590,9 @@ module chv_bt_sva #(
   deep_record_queue_cover :
   cover property (@(posedge clk) disable iff (!rst_n) record_count >= 3);
 
+  drain_of_three_cover :
+  cover property (@(posedge clk) disable iff (!rst_n) summary && !pass_active && drain == 9);
+
   abort_cover :
   cover property (@(posedge clk) disable iff (!rst_n) abort_run && running);
 
@@ -517,75 +609,79 @@ bind chv_bt chv_bt_sva #(
     .SLOT_W       (SLOT_W),
     .SNAP_DATA_W  (CS_ROW_W + LANES * `CHV_POST_W)
 ) u_bt_sva (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .job_start      (job_start),
-    .run_active     (run_active),
-    .run_decoding   (run_decoding),
-    .result_done    (result_done),
-    .abort_run      (abort_run),
-    .pipe_adv_front (pipe_adv_front),
-    .pipe_adv_back  (pipe_adv_back),
-    .rd_stall       (rd_stall),
-    .wb_hold        (u_pipe.wb_hold),
-    .drop           (drop),
-    .decide_go      (decide_go),
-    .is_valid       (is_valid),
-    .is_parity      (u_pipe.issue_parity_reg),
-    .code_w         (code_w),
-    .is_row         (is_row),
-    .de_valid       (de_valid),
-    .de_row         (de_row),
-    .de_parity      (u_pipe.de_parity_reg),
-    .de_slots       (de_slots),
-    .rd_valid       (rd_valid),
-    .rd_row         (rd_row),
-    .rd_parity      (rd_parity),
-    .sc_valid       (sc_valid),
-    .wb_valid       (wb_valid),
-    .wb_row         (wb_row),
-    .wb_first       (u_pipe.wb_first_reg),
-    .wb_parity      (wb_parity),
-    .pa_valid       (pa_valid),
-    .os_valid       (os_valid),
-    .sum_valid      (sum_valid),
-    .running        (running),
-    .pass_active    (pass_reg),
-    .copy_last      (copy_last),
-    .copy_best_post (copy_best_post),
-    .copy_best_last (copy_best_last),
-    .prior_rd_en    (prior_rd_en),
-    .init_wr_en     (init_wr_en),
-    .res_valid      (res_valid),
-    .res_ready      (res_ready),
-    .run_limit      (run_limit_reg),
-    .sweep_start    (sweep_start),
-    .perf_sweep     (perf_sweep),
-    .perf_cycles    (perf_cycles),
-    .perf_slots     (perf_slots),
-    .record_push    (u_pipe.record_push),
-    .record_count   (u_pipe.record_count_reg),
-    .boundary       (searching || state_reg == ST_PRIOR || state_reg == ST_LAUNCH),
-    .snap_read      (snap_read),
-    .snap_write     (snap_write),
-    .de_restore     (u_pipe.de_valid_reg && u_pipe.de_restore_reg),
-    .rd_restore     (rd_restore),
-    .snap_rdata     (u_snap.rdata),
-    .rd_snap        ({rd_snap_post, rd_snap_cs}),
-    .capture_reg    (u_decide.capture_reg),
-    .read_level     (run_level_reg),
-    .read_slot      (restore_slot),
-    .write_slot     (capture_slot),
-    .slot_map       (u_decide.map_reg),
-    .map_swap       (u_decide.keep),
-    .summary        (summary),
-    .restore_sweep  (!run_plain_reg && !pass_reg && run_sweep_reg == 0),
-    .depth          (depth_reg),
-    .budget         (budget_reg),
-    .trials         (res_trials),
-    .trial_go       (trial_go),
-    .search_busy    (u_search.state_reg != 0),
-    .level          (u_search.top_reg),
-    .list_valid     (list_valid),
-    .saves_owed     (u_decide.save_count_reg)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .job_start     (job_start),
+    .run_active    (run_active),
+    .run_decoding  (run_decoding),
+    .result_done   (result_done),
+    .abort_run     (abort_run),
+    .pipe_adv_front(pipe_adv_front),
+    .pipe_adv_back (pipe_adv_back),
+    .rd_stall      (rd_stall),
+    .wb_hold       (u_pipe.wb_hold),
+    .drop          (drop),
+    .decide_go     (decide_go),
+    .is_valid      (is_valid),
+    .is_parity     (u_pipe.issue_parity_reg),
+    .code_w        (code_w),
+    .is_row        (is_row),
+    .de_valid      (de_valid),
+    .de_row        (de_row),
+    .de_parity     (u_pipe.de_parity_reg),
+    .de_slots      (de_slots),
+    .rd_valid      (rd_valid),
+    .rd_row        (rd_row),
+    .rd_parity     (rd_parity),
+    .sc_valid      (sc_valid),
+    .wb_valid      (wb_valid),
+    .wb_row        (wb_row),
+    .wb_first      (u_pipe.wb_first_reg),
+    .wb_parity     (wb_parity),
+    .pa_valid      (pa_valid),
+    .os_valid      (os_valid),
+    .sum_valid     (sum_valid),
+    .running       (running),
+    .pass_active   (pass_reg),
+    .copy_last     (copy_last),
+    .copy_best_post(copy_best_post),
+    .copy_best_last(copy_best_last),
+    .prior_rd_en   (prior_rd_en),
+    .init_wr_en    (init_wr_en),
+    .res_valid     (res_valid),
+    .res_ready     (res_ready),
+    .run_limit     (run_limit_reg),
+    .sweep_start   (sweep_start),
+    .perf_sweep    (perf_sweep),
+    .perf_cycles   (perf_cycles),
+    .perf_slots    (perf_slots),
+    .record_push   (u_pipe.record_push),
+    .record_count  (u_pipe.record_count_reg),
+    .boundary      (searching || state_reg == ST_PRIOR || state_reg == ST_LAUNCH),
+    .snap_read     (snap_read),
+    .snap_write    (snap_write),
+    .de_restore    (u_pipe.de_valid_reg && u_pipe.de_restore_reg),
+    .rd_restore    (rd_restore),
+    .snap_rdata    (u_snap.rdata),
+    .rd_snap       ({rd_snap_post, rd_snap_cs}),
+    .capture_reg   (u_decide.capture_reg),
+    .read_level    (run_level_reg),
+    .read_slot     (restore_slot),
+    .write_slot    (capture_slot),
+    .slot_map      (u_decide.map_reg),
+    .map_swap      (u_decide.keep),
+    .summary       (summary),
+    .restore_sweep (!run_plain_reg && !pass_reg && run_sweep_reg == 0),
+    .depth         (depth_reg),
+    .budget        (budget_reg),
+    .trials        (res_trials),
+    .trial_go      (trial_go),
+    .trial_ready   (trial_ready),
+    .launch_state  (state_reg == ST_LAUNCH),
+    .stop          (abort_now),
+    .search_busy   (u_search.state_reg != 0),
+    .level         (u_search.top_reg),
+    .list_valid    (list_valid),
+    .save_en       (save_en),
+    .saves_owed    (u_decide.save_count_reg)
 );
