@@ -11,6 +11,7 @@ set timing_paths {
   {row_decode {u_code.u_table.* u_code.u_flags.*} {} {u_cnu.rd_* u_vnu.rd_* u_synd.u_parity.rd_*}}
   {syndrome_gather {u_code.u_table.*} {} {u_synd.u_parity.rd_synd_reg*}}
   {check_pass {u_code.u_table.* u_code.u_flags.*} {} {u_code.u_check.*}}
+  {check_pass_stages {u_code.u_check.*} {} {u_code.u_check.*}}
   {syndrome_buffer {u_synd.u_intake.synd_buf*} {} {u_synd.u_parity.rd_synd_reg*}}
   {snapshot_restore {u_bt.u_snap.*} {} {u_cnu.* u_vnu.*}}
   {snapshot_capture {u_cnu.wb_* u_vnu.wb_*} {} {u_bt.u_snap.*}}
