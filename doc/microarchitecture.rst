@@ -20,8 +20,9 @@ Unit            Contents
 ``chv_code``    s_axi slave, edge-table memory, occurrence-flag memory, two
                 prior buffers, check pass, row read and decode (IS and DE)
 ``chv_cnu``     working check-state memory, R_old reconstruction (RD),
-                segmented min1, min2, position and sign scan (SC), new
-                check state and R_new (WB)
+                pairwise magnitude compares, R_new, new check state and
+                sign parities (SC), normalization of the check state and
+                its write (WB)
 ``chv_vnu``     banked per-variable state in flops (posterior, pending,
                 previous hard decision, unsatisfied touch, history), pending
                 stall and write-to-read bypass, Q and messages (RD), posterior
@@ -44,18 +45,20 @@ Row pipeline
 ======  ============  =========================================================
 Stage   Cycle         Work
 ======  ============  =========================================================
-IS      issue         ``chv_code`` reads the edge-table and flag memories at
-                      ``is_row``
+IS      issue         ``chv_code`` reads the edge-table and flag memories and
+                      ``chv_cnu`` the check-state memory at ``is_row``
 DE      decode        memory outputs valid; ``chv_code`` decodes the row into
-                      lane signals (combinational); ``chv_cnu`` reads the
+                      lane signals (combinational); ``chv_cnu`` registers the
                       check-state row; ``chv_synd`` gathers the syndrome bits
                       of the row's checks; ``chv_vnu`` maps lanes to banks
 RD      read          ``chv_vnu`` checks pending bits, reads posteriors and
                       previous hard decisions through the read crossbar (with
-                      bypass from WB), sets pending bits, forms Q and the
-                      6-bit messages; ``chv_cnu`` forms ``rd_r_old``
-SC      scan          ``chv_cnu`` runs the segmented scans on ``sc_msg``
-WB      write back    ``chv_cnu`` forms ``wb_r_new`` and writes the check state;
+                      bypass from WB), sets pending bits, forms Q;
+                      ``chv_cnu`` forms ``rd_r_old``
+SC      scan          ``chv_cnu`` compares the lanes of each check on
+                      ``sc_q`` and forms R_new and the new check state
+WB      write back    ``chv_cnu`` drives ``wb_r_new``, normalizes the check
+                      state and writes it;
                       ``chv_vnu`` writes ``sat8(Q + R_new)``, clears pending
                       bits, writes h(v) at last occurrences, finds late flips
 PA      parity        ``chv_synd`` computes fast and exact parities and adds
@@ -131,6 +134,32 @@ When a decision ends the job, the rows of the next sweep still in the
 pipeline are dropped. Their pending bits stay set until the next job's
 initialization clears every variable's state.
 
+Scan stage
+~~~~~~~~~~
+
+The scan is inside the posterior loop, so it is built for depth. ``chv_vnu``
+registers Q unsaturated, and ``chv_cnu`` forms the message magnitude
+``min(|Q|, 31)`` and the sign from it, which takes the 6-bit clamp out of the
+RD end of the loop. Every lane compares this magnitude with each lane up to 15
+positions away in one level. Lanes of another check, inactive lanes and lanes
+of invalid descriptors are masked out by static terms from the RD registers.
+The lower lane wins a tie, so the lowest position of the check wins, as in a
+scan. A lane that loses to no lane of its check is the check's first lane, and
+a lane that loses to exactly one is its second lane.
+
+R_new of a lane is the normalized magnitude of the check's first lane, or of
+its second lane for the first lane itself, or ``norm(31)`` in a check of
+weight one. Normalization is applied to every lane magnitude before the
+selection, which gives the same result because it never decreases. The sign
+of R_new is the lane's own sign, the sign parity of its check and the check's
+syndrome bit added modulo 2, and it selects the negated or the plain form of
+the magnitude. A lane of an invalid descriptor gets 0.
+
+The new check state takes min1, pos and min2 from the first and second lanes
+of each descriptor without normalization. The WB registers hold it, and
+``chv_cnu`` normalizes it on the way to the memory write and to the forward
+paths, so ``wb_cs_old`` and the stored row format are unchanged.
+
 Interface signals
 -----------------
 
@@ -146,10 +175,10 @@ Signal              To                        Meaning
 ==================  ========================  =====================================
 ``pipe_adv_front``  all                       IS, DE and RD advance (comb.)
 ``pipe_adv_back``   cnu, vnu, synd            SC and WB advance (comb.)
-``is_valid``        code                      a row is issued; the memories are
+``is_valid``        code, cnu                 a row is issued; the memories are
                                               read when ``is_valid &
                                               pipe_adv_front``
-``is_row``          code                      row index
+``is_row``          code, cnu                 row index
 ``de_valid/_row``   cnu, vnu, synd            DE stage valid and row
 ``rd_valid/_row``   cnu, vnu                  RD stage valid and row
 ``rd_zero_r``       cnu                       first sweep of the job, R_old = 0
@@ -207,7 +236,8 @@ Signal              From, to      Stage   Meaning
 ``rd_r_old``        cnu, vnu      RD      6-bit signed R_old per lane (comb.), zero
                                           when ``rd_zero_r``
 ``rd_desc_synd``    synd, cnu     RD      syndrome bit per descriptor (reg.)
-``sc_msg``          vnu, cnu      SC      ``sat6(Q)`` per lane (reg.)
+``sc_q``            vnu, cnu      SC      9-bit signed Q per lane, not saturated
+                                          (reg.)
 ``wb_r_new``        cnu, vnu      WB      6-bit signed R_new per lane (comb.)
 ``pa_hd_new``       vnu, synd     PA      hard decision after the update (reg.)
 ``pa_prev_hd``      vnu, synd     PA      h(v) read in RD (reg.)
@@ -219,10 +249,13 @@ Signal              From, to      Stage   Meaning
 
 ``chv_cnu`` stores, per row, ``LANES`` R signs and per descriptor min1n,
 min2n (5 bits each) and pos (4 bits), ``CS_ROW_W`` bits in all, in a
-two-port memory of ``W_MAX`` rows read in DE and written in WB. Because a row
-can be read again before its previous write lands (W below 3, or a stalled
-RD row), ``chv_cnu`` forwards a WB write of the same row into the RD row's
-registers and replaces memory data read in the cycle of a same-row write.
+two-port memory of ``W_MAX`` rows read in IS and written in WB. The row is
+registered at the end of DE, so R_old is formed from a register in RD and the
+memory's access time stays off the posterior loop. Because a row can be read
+again before its previous write lands (W of 4 or less, or a stalled row),
+``chv_cnu`` replaces the row in DE and in RD by a WB write of the same row:
+from a register for a write in the cycle of the read or during a stall, and
+directly for a write in the cycle in which the row leaves DE or RD.
 
 The row format below is also used by ``rd_snap_cs`` and ``wb_cs_old``, which
 ``chv_bt`` stores without decoding. Lane j is below ``LANES`` and descriptor d
