@@ -3,6 +3,7 @@ set file_list ""
 set netlist ""
 set sdc ""
 set paths_file ""
+set stages ""
 set threads 1
 set defines {}
 set libs {}
@@ -15,6 +16,7 @@ foreach {option value} $argv {
     -o { set netlist $value }
     -sdc { set sdc $value }
     -paths { set paths_file $value }
+    -stages { set stages $value }
     -threads { set threads $value }
     -define { lappend defines $value }
     -lib { lappend libs $value }
@@ -93,7 +95,11 @@ set_design_rules -same_polarity
 read_rtl -top $top {*}$read_options $sources
 read_sdc $sdc
 
-synthesize -removed $report_base.removed
+set synth_options [list -removed $report_base.removed]
+if {$stages ne ""} {
+  lappend synth_options -stages $stages
+}
+synthesize {*}$synth_options
 
 write_netlist $netlist
 report_cell_usage > $report_base.stat

@@ -37,13 +37,14 @@ SIM_COMPILE = $(POPPY) elab -f {filelist} --top {top}
 SIM_RUN = $(POPPY) sim -f {filelist} --top {top} --seed {seed} {plusargs}
 endif
 
-# synthesis on IHP SG13G2 at the slow corner, $(call ...,file list,top,netlist)
+# synthesis on IHP SG13G2 at the slow corner, $(call ...,file list,top,netlist,stages folder)
 include syn/sram_macros.mk
 STDCELL_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell
 SYNTH_LIBS = $(STDCELL_DIR)/lib/sg13g2_stdcell_slow_1p08V_125C.lib $(SRAM_SLOW_LIBS)
 SYNTH_LEFS = $(STDCELL_DIR)/lef/sg13g2_tech.lef $(STDCELL_DIR)/lef/sg13g2_stdcell.lef $(SRAM_LEFS)
 SYNTH_CMD = $(GATESYN) tools/synth.tcl -top $(2) -f $(1) -o $(3) -sdc syn/chv_top.sdc -paths syn/timing_paths.tcl \
-	-threads $(NPROC) -define CHV_SRAM_MACROS $(addprefix -lib ,$(SYNTH_LIBS)) $(addprefix -lef ,$(SYNTH_LEFS))
+	-threads $(NPROC) -define CHV_SRAM_MACROS $(addprefix -lib ,$(SYNTH_LIBS)) $(addprefix -lef ,$(SYNTH_LEFS)) \
+	$(if $(4),-stages $(4))
 
 # line, branch and cover-point coverage, filled in like the simulation templates
 VERILATOR_COVERAGE ?= verilator_coverage
@@ -55,3 +56,39 @@ COV_RUN = {work}/obj/V{top} +verilator+seed+{seed} +verilator+rand+reset+2 \
 COV_MERGE = $(VERILATOR_COVERAGE) --write {output} {inputs}
 COV_ANNOTATE = $(VERILATOR_COVERAGE) --annotate {folder} --annotate-min 1 {input}
 export COV_MERGE COV_ANNOTATE
+
+# layout by the stock flow on the synthesized netlist, $(call PNR_CMD,build,netlist,work folder)
+FLOW_HOME ?= /opt/orfs/flow
+PNR_CORES ?= 4
+PNR_TOOLS = $(GATESYN) $(LAYPNR)
+PNR_CMD = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk CHV_BUILD=$(1) \
+	WORK_HOME=$(CURDIR)/$(3) SYNTH_NETLIST_FILES=$(CURDIR)/$(2) OPENROAD_EXE=$$(command -v $(LAYPNR)) \
+	NUM_CORES=$(PNR_CORES)
+
+# equivalence of a routed netlist to the RTL
+# The checker refuses inputs in its working folder and paths through links,
+# so every input is copied one folder below it.
+EQ_TOOLS = $(GATESYN) $(EQCHECK)
+EQ_THREADS ?= 4
+EQ_WALL_S ?= 5400
+comma := ,
+empty :=
+space := $(empty) $(empty)
+# $(call EQ_PREPARE_CMD,rtl file list,top,netlist,stages folder,work folder)
+EQ_PREPARE_CMD = rm -rf $(5) && mkdir -p $(5)/in && \
+	$(GATESYN) ref --top $(2) $(addprefix --lib ,$(SYNTH_LIBS)) -D CHV_SRAM_MACROS -f $(1) \
+	  -o $(5)/in/ref.v --findings $(5)/in/ref.found && \
+	cp $(3) $(5)/in/net.v && cp -r $(4) $(5)/in/stages && \
+	sed -e 's|@TOP@|$(2)|' -e 's|@LIBS@|$(subst $(space),$(comma)$(space),$(strip $(SYNTH_LIBS)))|' \
+	  -e 's|@THREADS@|$(EQ_THREADS)|' -e 's|@WALL@|$(EQ_WALL_S)|' tools/eqcheck_job.yaml > $(5)/job.yaml
+# exit 0 proves the netlist equal, 1 finds a difference, 2 gives no answer
+EQ_CMD = cd $(1) && $(EQCHECK) --config job.yaml
+
+# gate-level simulation from unknown values with the kit's cell and macro models, timing paths off
+CELL_MODELS = $(STDCELL_DIR)/verilog/sg13g2_udp.v $(STDCELL_DIR)/verilog/sg13g2_stdcell.v
+SRAM_MODELS = $(SRAM_DIR)/verilog/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
+	$(SRAM_DIR)/verilog/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v \
+	$(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/verilog/$(macro).v)
+# $(call GATE_LIST_CMD,netlist,build define,file list)
+GATE_LIST_CMD = printf '%s\n' +incdir+rtl $(2) +define+FUNCTIONAL -nospecify '--timescale 1ns/1ps' \
+	$(CELL_MODELS) $(SRAM_MODELS) $(1) > $(3)
