@@ -7,9 +7,9 @@ TEST_ARGS ?=
 
 export SIM SIM_COMPILE SIM_RUN PYTHON
 
-.PHONY: lint elab synth cases test mutants coverage formal clean
+.PHONY: lint elab synth cases test mutants coverage formal pnr eqcheck gatesim gatesim-routed clean
 
-lint: $(addprefix lint-,$(BUILDS))
+lint: $(addprefix lint-,$(BUILDS) reduced)
 
 elab: $(addprefix elab-,$(BUILDS))
 
@@ -28,7 +28,51 @@ elab-%: rtl/chv_%.f
 synth-%: rtl/chv_%.f
 	$(call check_tools,$(SYNTH_TOOLS))
 	@mkdir -p build/syn
-	$(call SYNTH_CMD,$<,$(TOP),build/syn/$(TOP)_$*.v)
+	rm -rf build/syn/$(TOP)_$*.stages
+	$(call SYNTH_CMD,$<,$(TOP),build/syn/$(TOP)_$*.v,build/syn/$(TOP)_$*.stages)
+
+# layout, its pass check, equivalence of the routed netlist and the gate-level test
+PNR_BUILDS ?= small reduced
+pnr_folder = build/pnr/$(1)/$(2)/ihp-sg13g2/chv_$(1)/base
+routed_netlist = $(call pnr_folder,$(1),results)/6_final.v
+
+pnr: $(addprefix pnr-,$(PNR_BUILDS))
+
+eqcheck: $(addprefix eqcheck-,$(PNR_BUILDS))
+
+pnr-%: synth-%
+	$(call check_tools,$(PNR_TOOLS))
+	rm -rf build/pnr/$*
+	@mkdir -p build/pnr/$*
+	$(call PNR_CMD,$*,build/syn/$(TOP)_$*.v,build/pnr/$*)
+	$(MAKE) check-layout-$*
+
+check-layout-%:
+	$(PYTHON) syn/pnr_check.py --reports $(call pnr_folder,$*,reports) --logs $(call pnr_folder,$*,logs)
+
+eqcheck-%:
+	$(call check_tools,$(EQ_TOOLS))
+	@test -f $(call routed_netlist,$*) || { echo "no routed netlist of build $*, run make pnr-$*" >&2; exit 1; }
+	@test -d build/syn/$(TOP)_$*.stages || { echo "no synthesis stages of build $*, run make pnr-$*" >&2; exit 1; }
+	$(call EQ_PREPARE_CMD,rtl/chv_$*.f,$(TOP),$(call routed_netlist,$*),build/syn/$(TOP)_$*.stages,build/eq/$*)
+	$(call EQ_CMD,build/eq/$*)
+
+GATE_TEST ?= ^plain_and_search$$
+
+gatesim: synth-small
+	$(call check_tools,$(SIM_TOOLS))
+	@mkdir -p build/gatesim
+	$(call GATE_LIST_CMD,build/syn/$(TOP)_small.v,+define+CHV_SMALL,build/gatesim/synthesized_small.f)
+	$(PYTHON) dv/run_tests.py --netlist build/gatesim/synthesized_small.f --build small --name '$(GATE_TEST)' \
+	  --out-dir build/gatesim/synthesized
+
+gatesim-routed:
+	$(call check_tools,$(SIM_TOOLS))
+	@test -f $(call routed_netlist,small) || { echo "no routed netlist of build small, run make pnr-small" >&2; exit 1; }
+	@mkdir -p build/gatesim
+	$(call GATE_LIST_CMD,$(call routed_netlist,small),+define+CHV_SMALL,build/gatesim/routed_small.f)
+	$(PYTHON) dv/run_tests.py --netlist build/gatesim/routed_small.f --build small --name '$(GATE_TEST)' \
+	  --out-dir build/gatesim/routed
 
 cases:
 	$(PYTHON) dv/py/gen_cases.py

@@ -15,6 +15,7 @@ ROOT = Path(__file__).resolve().parent.parent
 KINDS = ("py", "unit", "top")
 BUILDS = ("large", "small")
 TOP_FILES = "dv/tb/tb_top.f"
+GATE_FILES = "dv/tb/tb_gate.f"
 TOP_MODULE = "tb_top"
 
 BAD_LINE = re.compile(r"^(\[\d+\]\s*)?%?(ERROR|FATAL|Error|Fatal)\b")
@@ -137,14 +138,17 @@ def moved_rtl_list(build, rtl_dir, work):
     return path
 
 
-def prepare_build(key, sim_root, rtl_dir=None):
+def prepare_build(key, sim_root, rtl_dir=None, netlist=None):
     kind, build = key[0], key[1]
     work = sim_root / "_".join(key)
     work.mkdir(parents=True, exist_ok=True)
     rtl_list = f"rtl/chv_{build}.f"
     if rtl_dir and (rtl_dir / f"chv_{build}.f").exists():
         rtl_list = str(moved_rtl_list(build, rtl_dir, work))
-    if kind == "top":
+    if netlist:
+        # unit checkers look inside the units, so only the port checker is bound to a netlist
+        rtl_list, bench_list, top = str(netlist), GATE_FILES, TOP_MODULE
+    elif kind == "top":
         bench_list, top = TOP_FILES, TOP_MODULE
     else:
         bench_list, top = f"dv/unit/{key[2]}.f", key[2]
@@ -231,6 +235,8 @@ def main():
     parser.add_argument("--compile-timeout", type=int, default=1800)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--rtl-dir", type=Path, help="simulate the RTL in this folder instead of rtl/")
+    parser.add_argument("--netlist", type=Path,
+                        help="file list of a gate-level netlist and its cell models, for the top-level tests of one build")
     parser.add_argument("--out-dir", type=Path, default=ROOT / "build",
                         help="folder for the logs and simulation builds")
     args = parser.parse_args()
@@ -245,6 +251,8 @@ def main():
     for test in tests:
         if args.kind and test.kind != args.kind:
             skipped.append((test, f"kind is not {args.kind}"))
+        elif args.netlist and test.kind != "top":
+            skipped.append((test, "a netlist runs top-level tests only"))
         elif args.build and test.kind != "py" and test.build != args.build:
             skipped.append((test, f"build is not {args.build}"))
         elif args.name and not re.search(args.name, test.name):
@@ -259,6 +267,9 @@ def main():
     # logs
     out_dir = args.out_dir.resolve()
     rtl_dir = args.rtl_dir.resolve() if args.rtl_dir else None
+    netlist = args.netlist.resolve() if args.netlist else None
+    if netlist and not args.build:
+        sys.exit("--netlist needs --build, because a netlist is of one build")
     log_root = out_dir / "tests"
     log_root.mkdir(parents=True, exist_ok=True)
     for index, test in enumerate(selected):
@@ -278,7 +289,7 @@ def main():
         sim_root = out_dir / "sim"
         keys = sorted({test.key for test in selected if test.kind != "py"})
         with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            prepared = [prepare_build(key, sim_root, rtl_dir) for key in keys]
+            prepared = [prepare_build(key, sim_root, rtl_dir, netlist) for key in keys]
             for target in pool.map(lambda item: compile_build(item, compile_template, args.compile_timeout), prepared):
                 targets[target.key] = target
                 state = f"failed: {target.error}" if target.error else "done"

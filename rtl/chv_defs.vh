@@ -9,6 +9,14 @@
 `define CHV_LANES 16
 `define CHV_SNAPSHOTS 2
 `define CHV_W_MAX 512
+`elsif CHV_REDUCED
+// large datapath on the small limits, for layout only
+`define CHV_N_MAX 1024
+`define CHV_M_MAX 512
+`define CHV_E_MAX 4096
+`define CHV_LANES 64
+`define CHV_SNAPSHOTS 4
+`define CHV_W_MAX 80
 `else
 `define CHV_N_MAX 4096
 `define CHV_M_MAX 2048

@@ -199,6 +199,33 @@ module chv_top_sva (
     $error("a ready, valid or irq output is high during reset or in the first cycle after it");
   end
 
+  // control outputs known from the first reset edge on, also when the registers start unknown
+  logic reset_applied = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_applied <= 1'b1;
+
+  wire [12:0] controls = {
+    s_axil_awready,
+    s_axil_wready,
+    s_axil_bvalid,
+    s_axil_arready,
+    s_axil_rvalid,
+    s_axi_awready,
+    s_axi_wready,
+    s_axi_bvalid,
+    s_axi_arready,
+    s_axi_rvalid,
+    s_axis_tready,
+    m_axis_tvalid,
+    irq
+  };
+
+  controls_known :
+  assert property (@(posedge clk) reset_applied |-> !$isunknown(controls))
+  else begin
+    failures++;
+    $error("a ready, valid or irq output is unknown after reset");
+  end
+
   // valid and payload held until the transfer
   lite_aw_stable :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_seen)

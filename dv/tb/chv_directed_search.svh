@@ -428,4 +428,46 @@ class chv_directed_search extends chv_tests;
       env.drain();
     end
   endtask
+  // one plain-BP job, then one search job on which the model runs trials
+  task automatic plain_and_search();
+    chv_code_gen gen = small_gen();
+    chv_prior_gen pgen = new();
+    chv_job job = plain_job(8'h21);
+    chv_expect exp;
+    int found = 0;
+    name = "plain_and_search";
+    new_code(gen);
+    if (!pgen.randomize()) chv_log::error("prior randomize failed");
+    run_job(job, pgen, 5, 0, exp);
+    env.drain();
+
+    for (int attempt = 0; attempt < 20000 && found == 0; attempt++) begin
+      chv_code code;
+      chv_model model;
+      chv_result res;
+      int prior[];
+      bit e[];
+      bit s[];
+      gen = small_gen();
+      gen.n = chv_code_gen::pick(6, 16);
+      gen.m = chv_code_gen::pick(3, gen.n);
+      code = gen.build();
+      code.prepare();
+      if (!pgen.randomize()) chv_log::error("prior randomize failed");
+      pgen.build(code.n, prior);
+      make_syndrome(code, 20, 0, e, s);
+      job = search_job(chv_code_gen::pick(1, SNAPSHOTS));
+      job.max_iter = chv_code_gen::pick(2, 8);
+      model = new(code);
+      res = model.decode(job, prior, s);
+      if (res.trials == 0) continue;
+      found = 1;
+      job.tag = 8'h22;
+      chv_log::info($sformatf("search case: N %0d M %0d W %0d, %s, trials %0d", code.n, code.m, code.w,
+                              job.describe(), res.trials));
+      run_found(code, prior, job, s, exp);
+    end
+    if (found == 0) chv_log::error("no search case with trials was found");
+  endtask
+
 endclass

@@ -128,6 +128,7 @@ module tb_top;
       "random_plain": tests.random_plain();
       "abort_decoding": tests.abort_decoding();
       "search_random": tests.search_random();
+      "plain_and_search": tests.plain_and_search();
       "cases_plain": tests.cases_plain(case_name, labels, max_jobs);
       "cases_search": chv_tests_search::run(env, case_name, labels, max_jobs);
       "reset_traffic": tests.reset_traffic(request_reset);
