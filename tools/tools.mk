@@ -79,7 +79,7 @@ EQ_PREPARE_CMD = rm -rf $(5) && mkdir -p $(5)/in && \
 	$(GATESYN) ref --top $(2) $(addprefix --lib ,$(SYNTH_LIBS)) -D CHV_SRAM_MACROS -f $(1) \
 	  -o $(5)/in/ref.v --findings $(5)/in/ref.found && \
 	cp $(3) $(5)/in/net.v && cp -r $(4) $(5)/in/stages && \
-	sed -e 's|@TOP@|$(2)|' -e 's|@LIBS@|$(subst $(space),$(comma)$(space),$(strip $(SYNTH_LIBS)))|' \
+	sed -e 's|@TOP@|$(2)|' -e 's|@LIBS@|$(subst $(space),"$(comma) ",$(strip $(SYNTH_LIBS)))|' \
 	  -e 's|@THREADS@|$(EQ_THREADS)|' -e 's|@WALL@|$(EQ_WALL_S)|' tools/eqcheck_job.yaml > $(5)/job.yaml
 # exit 0 proves the netlist equal, 1 finds a difference, 2 gives no answer
 EQ_CMD = cd $(1) && $(EQCHECK) --config job.yaml
