@@ -41,7 +41,12 @@ pnr: $(addprefix pnr-,$(PNR_BUILDS))
 eqcheck: $(addprefix eqcheck-,$(PNR_BUILDS))
 
 pnr-%: synth-%
+	$(MAKE) layout-$*
+
+# layout of the netlist that synthesis left in build/syn
+layout-%:
 	$(call check_tools,$(PNR_TOOLS))
+	@test -f build/syn/$(TOP)_$*.v || { echo "no netlist of build $*, run make synth-$*" >&2; exit 1; }
 	rm -rf build/pnr/$*
 	@mkdir -p build/pnr/$*
 	$(call PNR_CMD,$*,build/syn/$(TOP)_$*.v,build/pnr/$*)

@@ -51,6 +51,9 @@ def read_drc(logs, reports, failures):
     if not isinstance(value, int):
         failures.append(f"{metrics} has no integer {DRC_METRIC}")
         return None
+    uncounted = json.loads(metrics.read_text()).get(DRC_METRIC + "_not_counted", 0)
+    if uncounted != 0:
+        failures.append(f"{metrics}: {uncounted} DRC violations not counted")
     listing = reports / "5_route_drc.rpt"
     if listing.exists() and listing.read_text().strip() and value == 0:
         failures.append(f"{listing} lists violations, the metric counts none")
