@@ -217,6 +217,9 @@ Test                    Purpose
 ``cases_plain``         every job of a case file, search off, results file
                         and failure-rate target
 ``search_random``       random codes with the search on
+``plain_and_search``    one plain-BP job, then one search job on a small
+                        code on which the model runs trials, also the
+                        gate-level test
 ======================  ======================================================
 
 A reset is released by a nonblocking assignment at a clock edge, as a
@@ -224,6 +227,16 @@ register would release it. The edge that samples ``rst_n`` low for the last
 time therefore starts its assertion attempts with ``rst_n`` already high, and
 a ``disable iff (!rst_n)`` alone does not cover it. ``chv_top_sva`` adds a
 registered copy of ``rst_n`` to its disable condition for this reason.
+
+The same testbench runs on the synthesized and the routed netlist of the
+small build (``make gatesim`` and ``make gatesim-routed``). The file list
+``dv/tb/tb_gate.f`` leaves out the unit checkers, because they bind inside
+units that a flat netlist no longer has, and keeps ``chv_top_sva``, which
+reads the ports only. Every register of the netlist starts at x. The
+assertion ``controls_known`` requires the valid and ready outputs of the four
+buses and ``irq`` to be known from the cycle after the first reset edge on.
+A copy of the netlist with one input of the gate that drives ``irq`` tied to
+x fails it.
 
 The two late-flip tests find their table by drawing random two-row tables
 with one check per row and asking the model for the wanted case, so the
