@@ -13,7 +13,7 @@ CHV_WORDS := $(call chv_words,rtl/chv_$(CHV_BUILD).f)
 
 export VERILOG_FILES = $(addprefix $(CHV_ROOT)/,$(filter %.v,$(CHV_WORDS)))
 export VERILOG_INCLUDE_DIRS = $(addprefix $(CHV_ROOT)/,$(subst +, ,$(patsubst +incdir+%,%,$(filter +incdir+%,$(CHV_WORDS)))))
-export VERILOG_DEFINES = -D CHV_SRAM_MACROS $(if $(filter small,$(CHV_BUILD)),-D CHV_SMALL)
+export VERILOG_DEFINES = -D CHV_SRAM_MACROS $(addprefix -D ,$(patsubst +define+%,%,$(filter +define+%,$(CHV_WORDS))))
 export SDC_FILE = $(CHV_ROOT)/syn/chv_top.sdc
 
 # macros
