@@ -17,11 +17,10 @@ set_output_delay -clock clk -min $io_min_delay [all_outputs]
 set_driving_cell -lib_cell sg13g2_buf_2 $data_inputs
 set_load 0.02 [all_outputs]
 
-# Layout leaves rst_n untimed until the clock tree is built. Up to placement
-# it is one unbuffered net to every register, and its delay would steer the
-# timing-driven placer and the repair of the early steps. The clock tree step
-# removes this exception (reset_timing.tcl), so the reset is timed again in
-# repair and sign-off after it.
+# rst_n is one unbuffered net to every register until placement repair
+# buffers it, and its delay would steer the timing-driven placer and the early
+# repair. Layout therefore leaves it untimed up to the clock tree step, where
+# reset_timing.tcl drops the exception, so repair and sign-off time it again.
 if {[info exists ::env(CHV_LAYOUT)]} {
   set_false_path -from [get_ports rst_n]
 }

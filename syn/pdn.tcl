@@ -25,10 +25,10 @@ add_pdn_connect -grid {grid} -layers {Metal1 TopMetal1}
 add_pdn_connect -grid {grid} -layers {TopMetal1 TopMetal2}
 
 # SRAM macros
-# The supply pins of the macros are vertical Metal4 bars (VDD! over the
-# periphery, VDDARRAY! over the array, VSS! throughout). Horizontal Metal5
-# stripes at a 20 um pitch cross both supply regions of every macro height
-# and tie the bars to the TopMetal1 stripes of the core grid.
+# the macro supply pins are vertical Metal4 bars, VDD! over the periphery,
+# VDDARRAY! over the array and VSS! throughout. Metal5 stripes at a 20 um
+# pitch cross both supply regions of every macro height and join the bars to
+# the TopMetal1 stripes of the core grid.
 define_pdn_grid -name {sram} -voltage_domains {CORE} -macro -cells {RM_IHPSG13_.*} \
   -halo {2.0 2.0 2.0 2.0} -grid_over_boundary
 add_pdn_stripe -grid {sram} -layer {Metal5} -width {2.0} -pitch {20.0} -offset {5.0} \
