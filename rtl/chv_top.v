@@ -235,7 +235,7 @@ module chv_top #(
   wire                          rd_force_en;
   wire [             VAR_W-1:0] force_var;
   wire [      `CHV_PRIOR_W-1:0] force_prior;
-  wire                          os_sweep_valid;
+  wire                          os_parity;
   wire                          os_first_row;
   wire                          os_last_row;
   wire                          seed_load;
@@ -618,7 +618,7 @@ module chv_top #(
       .pa_parity           (pa_parity),
       .pa_last_row         (pa_last_row),
       .os_valid            (os_valid),
-      .os_sweep_valid      (os_sweep_valid),
+      .os_parity           (os_parity),
       .os_first_row        (os_first_row),
       .os_last_row         (os_last_row),
       .rd_snap_cs          (rd_snap_cs),
@@ -678,7 +678,8 @@ module chv_top #(
       .job_k         (job_k),
       .forced_mask   (forced_mask),
       .forced_var    (forced_var),
-      .os_valid      (os_sweep_valid),
+      .os_valid      (os_valid),
+      .os_parity     (os_parity),
       .os_first_row  (os_first_row),
       .os_last_row   (os_last_row),
       .os_offer      (os_offer),
