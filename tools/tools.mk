@@ -66,7 +66,7 @@ PNR_CMD = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk
 	NUM_CORES=$(PNR_CORES)
 
 # equivalence of a routed netlist to the RTL
-# The checker refuses inputs in its working folder and paths through links,
+# the checker refuses inputs in its working folder and paths through links,
 # so every input is copied one folder below it.
 EQ_TOOLS = $(GATESYN) $(EQCHECK)
 EQ_THREADS ?= 4
