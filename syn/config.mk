@@ -13,7 +13,7 @@ CHV_WORDS := $(call chv_words,rtl/chv_$(CHV_BUILD).f)
 
 export VERILOG_FILES = $(addprefix $(CHV_ROOT)/,$(filter %.v,$(CHV_WORDS)))
 export VERILOG_INCLUDE_DIRS = $(addprefix $(CHV_ROOT)/,$(subst +, ,$(patsubst +incdir+%,%,$(filter +incdir+%,$(CHV_WORDS)))))
-export VERILOG_DEFINES = -D CHV_SRAM_MACROS $(if $(filter small,$(CHV_BUILD)),-D CHV_SMALL)
+export VERILOG_DEFINES = -D CHV_SRAM_MACROS $(addprefix -D ,$(patsubst +define+%,%,$(filter +define+%,$(CHV_WORDS))))
 export SDC_FILE = $(CHV_ROOT)/syn/chv_top.sdc
 
 # macros
@@ -33,3 +33,9 @@ export USE_FILL = 1
 
 # fill cells only, because the decap cells break rule M1.b in the kit's DRC deck
 export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
+
+# power grid with the macro supplies, reset timing from the clock tree on
+export CHV_LAYOUT = 1
+export PDN_TCL = $(CHV_ROOT)/syn/pdn.tcl
+export PRE_CTS_TCL = $(CHV_ROOT)/syn/reset_timing.tcl
+export POST_FINAL_REPORT_TCL = $(CHV_ROOT)/syn/signoff.tcl
