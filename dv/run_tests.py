@@ -16,6 +16,7 @@ KINDS = ("py", "unit", "top")
 BUILDS = ("large", "small")
 TOP_FILES = "dv/tb/tb_top.f"
 TOP_MODULE = "tb_top"
+STARTS = ("random",)
 
 BAD_LINE = re.compile(r"^(\[\d+\]\s*)?%?(ERROR|FATAL|Error|Fatal)\b")
 PASS_LINE = re.compile(r"^\s*TEST PASSED\b")
@@ -29,6 +30,7 @@ class Test:
     name: str
     seed: str
     plusargs: list
+    start: str = ""
     label: str = ""
     log: Path = None
     status: str = ""
@@ -65,13 +67,23 @@ def read_testlist(path):
     tests = []
     for number, words in read_lines(path):
         if len(words) < 4 or words[0] not in KINDS:
-            sys.exit(f"{path}:{number}: expected '<kind> <build> <name> <seed> [plusargs]', kind one of {KINDS}")
+            sys.exit(f"{path}:{number}: expected '<kind> <build> <name> <seed> [start=random] [plusargs]', "
+                     f"kind one of {KINDS}")
         kind, build, name, seed = words[:4]
         if kind != "py" and build not in BUILDS:
             sys.exit(f"{path}:{number}: build must be one of {BUILDS}")
         if not seed.isdigit():
             sys.exit(f"{path}:{number}: seed must be a decimal number")
-        tests.append(Test(kind, build, name, seed, words[4:]))
+        start, plusargs = "", []
+        for word in words[4:]:
+            if word.startswith("+"):
+                plusargs.append(word)
+            elif word.startswith("start=") and word[len("start="):] in STARTS and kind == "top" and not start:
+                start = word[len("start="):]
+            else:
+                sys.exit(f"{path}:{number}: '{word}' is neither a plusarg nor a start marker of a top-level test "
+                         f"(start={'|'.join(STARTS)})")
+        tests.append(Test(kind, build, name, seed, plusargs, start))
     return tests
 
 
@@ -192,6 +204,12 @@ def judge(test, returncode, timed_out, text, timeout):
     return ""
 
 
+def start_flags(test):
+    if not test.start:
+        return ""
+    return template("SIM_START_" + test.start.upper()).format(seed=test.seed)
+
+
 def run_test(test, targets, run_template, timeout):
     if test.kind == "py":
         env = dict(os.environ, CHV_SEED=test.seed)
@@ -206,11 +224,15 @@ def run_test(test, targets, run_template, timeout):
         plusargs = [f"+SEED={test.seed}"] + test.plusargs
         if test.kind == "top":
             plusargs.insert(0, f"+TEST={test.name}")
+        if test.start and "{start}" not in run_template:
+            test.status, test.reason = "FAIL", "the run template has no {start} field for the start marker"
+            return test
         command = run_template.format(
             filelist=shlex.quote(str(target.filelist)),
             top=target.top,
             work=shlex.quote(str(target.work)),
             seed=test.seed,
+            start=start_flags(test),
             plusargs=" ".join(shlex.quote(arg) for arg in plusargs),
         )
     returncode, timed_out, text, test.seconds = run_logged(command, test.log, timeout, env)
@@ -264,6 +286,9 @@ def main():
     for index, test in enumerate(selected):
         test.label = f"{test.kind} {test.build} {test.name} {test.seed}"
         stem = f"{test.kind}_{test.build}_{test.name}_{test.seed}".replace("/", "-").replace(":", "-")
+        if test.start:
+            test.label += f" start={test.start}"
+            stem += f"_{test.start}"
         if any(other.label == test.label for other in selected[:index]):
             stem += f"_{index}"
         test.log = log_root / f"{stem}.log"
@@ -273,6 +298,8 @@ def main():
     targets = {}
     needs_simulator = any(test.kind != "py" for test in selected)
     run_template = template("SIM_RUN") if needs_simulator else ""
+    for start in sorted({test.start for test in selected if test.start}):
+        template("SIM_START_" + start.upper())
     if needs_simulator:
         compile_template = template("SIM_COMPILE")
         sim_root = out_dir / "sim"
