@@ -31,11 +31,16 @@ ELAB_CMD = $(GATESYN) lint --top $(2) --rules chip --no-latches --portable -f $(
 # simulation templates filled in by the test runner
 ifeq ($(SIM),verilator)
 SIM_COMPILE = $(VERILATOR) --binary --timing --assert -Wno-fatal -j $(NPROC) -Mdir {work}/obj -f {filelist} --top-module {top}
-SIM_RUN = {work}/obj/V{top} +verilator+seed+{seed} +verilator+rand+reset+2 {plusargs}
+SIM_RUN = {work}/obj/V{top} +verilator+seed+{seed} +verilator+rand+reset+2 {start} {plusargs}
+SIM_START_RANDOM = +verilator+rand+reset+2
 else
 SIM_COMPILE = $(POPPY) elab -f {filelist} --top {top}
-SIM_RUN = $(POPPY) sim -f {filelist} --top {top} --seed {seed} {plusargs}
+SIM_RUN = $(POPPY) sim -f {filelist} --top {top} --seed {seed} {start} {plusargs}
+# the two-state part takes in the checkers bound into the design, so their assertions are dropped
+# there, because a $past of two-state history is 0 at the first edge instead of unknown
+SIM_START_RANDOM = --two-state=random:{seed} --two-state-module $(TOP) --two-state-no-assert
 endif
+export SIM_START_RANDOM
 
 # synthesis on IHP SG13G2 at the slow corner, $(call ...,file list,top,netlist)
 include syn/sram_macros.mk
