@@ -40,8 +40,11 @@ A failing run prints one ``ERROR`` line per finding, then ``TEST FAILED``,
 and exits through ``$fatal``.
 
 ``make test`` runs ``dv/tests/testlist.txt`` in the team simulator, and
-``SIM=verilator`` selects Verilator. Expected failures are named in
-``dv/tests/known_issues.txt``.
+``SIM=verilator`` selects Verilator. A line of the list gives the kind
+(``top``, ``unit`` or ``py``), the build, the test, the seed, the optional
+marker ``start=random`` and plusargs. The simulations run in parallel, one
+per core, and the run ends with the line ``N passed, N failed``. Expected
+failures are named in ``dv/tests/known_issues.txt``.
 
 The clock period in simulation is 16 ns. All timing checks are counted in
 clock cycles at the ports, so the period has no effect on the results.
@@ -340,6 +343,46 @@ check states, U and hard decisions must match for three sweeps, and X from
 the second sweep on, because the first sweep after a restore evaluates the
 hard decision of the sweep before it. The ports cannot show it, because
 every trial forces a flip.
+
+Random start state
+------------------
+
+Every test runs in four states from unknown values. A test list line that
+carries the marker ``start=random`` runs its test with ``chv_top`` and every
+instance below it in two states, from a random state drawn from the test's
+seed. A register without a reset then holds a random value instead of
+``x``. The testbench, its interfaces and its classes stay in four states.
+The checkers bound into the design fall inside the two-state part, so their
+assertions are dropped in these runs (``tools/README.rst`` gives the
+reason). The scoreboard and the checks of the test itself stay.
+
+``reset_traffic``, ``reset_ports``, ``register_map``, ``back_to_back``,
+``search_random`` and ``search_reset_restore`` run this way with seed 1 in
+both builds, beside their four-state runs. A known issue listed for a test
+and build applies to both runs.
+
+The random start was checked on copies of ``rtl/``, each with one reset
+assignment of ``chv_regs_q`` removed, in the small build.
+
+=====================================  =====================================  =====================================
+Register without reset                 Four-state runs                        Random-start runs
+=====================================  =====================================  =====================================
+``commit_refused_reg``                 ``register_map`` passes                ``register_map`` fails on the reset
+                                                                              value of ``CODE_STATUS``
+``irq_status_reg``                     ``register_map`` passes                ``register_map`` fails on the reset
+                                                                              value of ``IRQ_STATUS``
+``aw_have_reg``, ``w_have_reg``,       ``smoke`` and ``reset_traffic`` fail   ``smoke`` and ``reset_traffic`` fail
+``bvalid_reg``, ``rvalid_reg``
+``live_reg``, ``ar_have_reg``          ``smoke``, ``reset_traffic``,          all four pass
+                                       ``register_map`` and
+                                       ``back_to_back`` fail
+=====================================  =====================================  =====================================
+
+The register master returns read data as two-state ``bit`` values, so an
+``x`` bit reads as 0 and a four-state run cannot see a missing reset of a
+register whose reset value is 0. A random start of one seed can also draw a
+harmless value, as the last row shows. The two kinds of run complement each
+other.
 
 Targets
 -------
