@@ -7,6 +7,7 @@ import shlex
 import signal
 import subprocess
 import sys
+import threading
 import time
 from dataclasses import dataclass, field
 from pathlib import Path
@@ -294,37 +295,59 @@ def main():
         test.log = log_root / f"{stem}.log"
         test.known = known.get((test.name, test.build), "")
 
-    # compiles
-    targets = {}
     needs_simulator = any(test.kind != "py" for test in selected)
     run_template = template("SIM_RUN") if needs_simulator else ""
     for start in sorted({test.start for test in selected if test.start}):
         template("SIM_START_" + start.upper())
-    if needs_simulator:
-        compile_template = template("SIM_COMPILE")
-        sim_root = out_dir / "sim"
-        keys = sorted({test.key for test in selected if test.kind != "py"})
-        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            prepared = [prepare_build(key, sim_root, rtl_dir) for key in keys]
-            for target in pool.map(lambda item: compile_build(item, compile_template, args.compile_timeout), prepared):
-                targets[target.key] = target
-                state = f"failed: {target.error}" if target.error else "done"
-                print(f"compile {' '.join(target.key)} {state}", flush=True)
+    compile_template = template("SIM_COMPILE") if needs_simulator else ""
+    sim_root = out_dir / "sim"
+    targets = {}
+    printing = threading.Lock()
 
-    # runs
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_test, test, targets, run_template, args.timeout) for test in selected]
-        for future in concurrent.futures.as_completed(futures):
-            test = future.result()
-            status = test.status
-            if test.known and status == "FAIL":
-                status = "KNOWN"
-            line = f"{status:5} {test.label} ({test.seconds:.1f} s)"
-            if test.reason:
-                line += f": {test.reason}"
-            if test.known and test.status == "PASS":
-                line += ": listed as known failing, remove it from the known issues"
+    def show(line):
+        with printing:
             print(line, flush=True)
+
+    def finished(future, test):
+        if future.exception():
+            test.status, test.reason = "FAIL", f"runner error: {future.exception()!r}"
+        status = test.status
+        if test.known and status == "FAIL":
+            status = "KNOWN"
+        line = f"{status:5} {test.label} ({test.seconds:.1f} s)"
+        if test.reason:
+            line += f": {test.reason}"
+        if test.known and test.status == "PASS":
+            line += ": listed as known failing, remove it from the known issues"
+        show(line)
+
+    # a build's runs start as soon as its compile ends
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as run_pool:
+        def start_runs(tests):
+            for test in tests:
+                future = run_pool.submit(run_test, test, targets, run_template, args.timeout)
+                future.add_done_callback(lambda done, test=test: finished(done, test))
+
+        def compiled(future, target):
+            if future.exception():
+                target.error = f"runner error: {future.exception()!r}"
+            targets[target.key] = target
+            state = f"failed: {target.error}" if target.error else "done"
+            show(f"compile {' '.join(target.key)} {state}")
+            start_runs([test for test in selected if test.kind != "py" and test.key == target.key])
+
+        start_runs([test for test in selected if test.kind == "py"])
+        keys = sorted({test.key for test in selected if test.kind != "py"})
+        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as compile_pool:
+            for key in keys:
+                target = prepare_build(key, sim_root, rtl_dir)
+                future = compile_pool.submit(compile_build, target, compile_template, args.compile_timeout)
+                future.add_done_callback(lambda done, target=target: compiled(done, target))
+
+    for test in selected:
+        if not test.status:
+            test.status, test.reason = "FAIL", "did not run"
+            show(f"FAIL  {test.label}: did not run")
 
     passed = sum(test.status == "PASS" for test in selected)
     known_failing = sum(test.status == "FAIL" and bool(test.known) for test in selected)
