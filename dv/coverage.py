@@ -12,6 +12,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 TARGET = 90.0
 PLAN_GROUPS = ("cg_job", "cg_packet", "cg_commit")
+BUILDS = ("large", "small")
 AREAS = 20
 
 
@@ -53,73 +54,132 @@ def read_points(path):
 
 
 class Exclusion:
-    def __init__(self, number, kind, target, first, last, arm, reason):
+    def __init__(self, number, kind, target, pattern=None, arm=None, reason=""):
         self.number = number
         self.kind = kind
         self.target = target
-        self.first = first
-        self.last = last
+        self.pattern = pattern
         self.arm = arm
         self.reason = reason
+        self.lines = set()
         self.used = False
+        self.hit = 0
 
     def covers(self, file, line, arm):
-        if self.kind != "rtl" or file != self.target or not self.first <= line <= self.last:
+        if self.kind != "rtl" or file != self.target or line not in self.lines:
             return False
         return self.arm is None or self.arm == arm
+
+
+EXCLUSION_FORMS = ("'rtl/<file> /<pattern>/[@<arm>] <reason>', 'cover <bin> <reason>' "
+                   "or 'nocode rtl/<file> <reason>'")
 
 
 def read_exclusions(path):
     exclusions, errors = [], []
     if not path.exists():
-        return exclusions, errors
+        return exclusions, [f"exclusion file {shown(path)} is missing"]
     for number, raw in enumerate(path.read_text().splitlines(), 1):
         line = raw.strip()
         if not line or line.startswith("#"):
             continue
-        words = line.split(None, 1)
-        reason = words[1].strip() if len(words) > 1 else ""
-        if len(words) < 2 and words[0] == "cover":
-            errors.append(f"{shown(path)}:{number}: expected 'cover <name> <reason>'")
-            continue
-        if words[0] == "cover":
-            name, _, reason = words[1].partition(" ")
-            item = Exclusion(number, "cover", name, 0, 0, None, reason.strip())
-        else:
-            match = re.fullmatch(r"(rtl/[^:\s]+):(\d+)(?:-(\d+))?(?:@(\w+))?", words[0])
-            if not match:
-                errors.append(f"{shown(path)}:{number}: expected 'rtl/<file>:<line>[-<line>][@<arm>] <reason>'")
+        where = f"{shown(path)}:{number}"
+        code = re.fullmatch(r"(rtl/\S+)\s+/((?:[^/\\]|\\.)+)/(?:@(\w+))?(?:\s+(.*))?", line)
+        other = re.fullmatch(r"(cover|nocode)\s+(\S+)(?:\s+(.*))?", line)
+        if code:
+            item = Exclusion(number, "rtl", code.group(1), code.group(2), code.group(3), code.group(4) or "")
+            source = ROOT / item.target
+            if not source.exists():
+                errors.append(f"{where}: {item.target} does not exist")
                 continue
-            first = int(match.group(2))
-            last = int(match.group(3) or first)
-            item = Exclusion(number, "rtl", match.group(1), first, last, match.group(4), reason)
-        if not item.reason:
-            errors.append(f"{shown(path)}:{number}: exclusion without a reason")
+            try:
+                pattern = re.compile(item.pattern)
+            except re.error as error:
+                errors.append(f"{where}: bad pattern: {error}")
+                continue
+            text = source.read_text(errors="replace").splitlines()
+            item.lines = {index for index, source_line in enumerate(text, 1) if pattern.search(source_line)}
+            if not item.lines:
+                errors.append(f"{where}: pattern /{item.pattern}/ matches no line of {item.target}")
+                continue
+        elif other:
+            item = Exclusion(number, other.group(1), other.group(2), reason=other.group(3) or "")
+        else:
+            errors.append(f"{where}: expected {EXCLUSION_FORMS}")
+            continue
+        if not item.reason.strip():
+            errors.append(f"{where}: exclusion without a reason")
             continue
         exclusions.append(item)
     return exclusions, errors
 
 
-def excluded(exclusions, file, line, arm=None):
+def excluded(exclusions, file, line, arm, count, record):
     for item in exclusions:
         if item.covers(file, line, arm):
-            item.used = True
+            if record:
+                item.used = True
+                item.hit += count
             return True
     return False
 
 
-def run_tests(args, out):
+def list_words(raw):
+    return raw.split("#", 1)[0].split()
+
+
+def coverage_runs(testlist, coverage_list):
+    """Runs of the coverage list, with the test list's runs of every included build."""
+    errors = []
+    listed = []
+    for raw in testlist.read_text().splitlines():
+        words = list_words(raw)
+        if len(words) >= 4 and words[0] in ("top", "unit"):
+            # every Verilator run starts from a random two-state state, so the marker adds nothing
+            words = [word for word in words if word != "start=random"]
+            listed.append(words)
+    included, own = [], []
+    for number, raw in enumerate(coverage_list.read_text().splitlines(), 1):
+        words = list_words(raw)
+        where = f"{shown(coverage_list)}:{number}"
+        if not words:
+            continue
+        if words[0] == "include" and len(words) == 2 and words[1] in BUILDS:
+            included.append(words[1])
+        elif len(words) >= 4 and words[0] in ("top", "unit") and words[1] in BUILDS:
+            if not any(test[:3] == words[:3] for test in listed):
+                errors.append(f"{where}: the test list has no {' '.join(words[:3])} run")
+            own.append(words)
+        else:
+            errors.append(f"{where}: expected 'include <build>' or '<kind> <build> <name> <seed> [plusargs]'")
+    replaced = {tuple(words[:3]) for words in own}
+    runs = [test for test in listed if test[1] in included and tuple(test[:3]) not in replaced]
+    runs += own
+    unique = []
+    for words in runs:
+        if words not in unique:
+            unique.append(words)
+    return unique, errors
+
+
+def run_tests(args, out, runs):
     testlist = out / "testlist.txt"
-    kept = []
-    for raw in (ROOT / "dv/tests/testlist.txt").read_text().splitlines():
-        words = raw.split("#", 1)[0].split()
-        if len(words) >= 4 and words[0] in ("top", "unit") and words[1] == args.build:
-            kept.append(raw)
-    testlist.write_text("\n".join(kept) + "\n")
+    testlist.write_text("".join(" ".join(words) + "\n" for words in runs))
     command = [sys.executable, str(ROOT / "dv/run_tests.py"), "--testlist", str(testlist),
                "--out-dir", str(out), "--jobs", str(args.jobs), "--timeout", str(args.timeout)]
-    print("running", len(kept), "simulations of the", args.build, "build", flush=True)
-    return subprocess.run(command, cwd=ROOT).returncode, len(kept)
+    builds = sorted({words[1] for words in runs})
+    print(f"running {len(runs)} simulations of the {' and '.join(builds)} build", flush=True)
+    return subprocess.run(command, cwd=ROOT).returncode
+
+
+def rtl_files(builds):
+    files = set()
+    for build in builds:
+        for raw in (ROOT / f"rtl/chv_{build}.f").read_text().splitlines():
+            word = raw.strip()
+            if word.startswith("rtl/") and word.endswith(".v"):
+                files.add(word)
+    return sorted(files)
 
 
 def merge(out):
@@ -139,7 +199,7 @@ def merge(out):
     return inputs, merged
 
 
-def code_figures(points, exclusions, arms):
+def code_figures(points, exclusions, arms, record=True):
     lines = defaultdict(lambda: defaultdict(int))
     branches = defaultdict(lambda: defaultdict(int))
     for fields, count in points:
@@ -160,7 +220,7 @@ def code_figures(points, exclusions, arms):
         line_skipped = branch_skipped = 0
         missed = []
         for line, count in lines[file].items():
-            if excluded(exclusions, file, line):
+            if excluded(exclusions, file, line, None, count, record):
                 line_skipped += 1
                 continue
             line_total += 1
@@ -169,7 +229,7 @@ def code_figures(points, exclusions, arms):
             else:
                 missed.append(line)
         for (line, _, arm), count in branches[file].items():
-            if excluded(exclusions, file, line, arm):
+            if excluded(exclusions, file, line, arm, count, record):
                 branch_skipped += 1
                 continue
             branch_total += 1
@@ -212,18 +272,19 @@ def cover_figures(points, exclusions):
         waived = next((item for item in exclusions if item.kind == "cover" and item.target == name), None)
         if waived:
             waived.used = True
+            waived.hit += count
         rows.append((kind, name, count, waived))
     return rows
 
 
 def main():
     parser = argparse.ArgumentParser(description="Measure line, branch and cover-point coverage over the test list.")
-    parser.add_argument("--build", default="small", choices=("small", "large"))
+    parser.add_argument("--testlist", type=Path, default=ROOT / "dv/tests/testlist.txt")
+    parser.add_argument("--coverage-list", type=Path, default=ROOT / "dv/tests/coverage_list.txt")
     parser.add_argument("--exclusions", type=Path, default=ROOT / "dv/coverage_exclusions.txt")
     parser.add_argument("--out-dir", type=Path, default=ROOT / "build/coverage")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
-    # builds for coverage run at low optimization, so the longest searches need more than the usual limit
-    parser.add_argument("--timeout", type=int, default=2400, help="wall-clock limit of one simulation in seconds")
+    parser.add_argument("--timeout", type=int, default=900, help="wall-clock limit of one simulation in seconds")
     parser.add_argument("--report-only", action="store_true",
                         help="report from the data of the last run without running the tests")
     args = parser.parse_args()
@@ -232,29 +293,44 @@ def main():
     failures = []
     exclusions, errors = read_exclusions(args.exclusions)
     failures += errors
+    for path in (args.testlist, args.coverage_list):
+        if not path.exists():
+            sys.exit(f"{shown(path)} is missing")
+    runs, errors = coverage_runs(args.testlist, args.coverage_list)
+    failures += errors
+    if not runs:
+        sys.exit(f"{shown(args.coverage_list)} selects no run")
+    builds = sorted({words[1] for words in runs})
 
     # simulations
-    expected = None
     if not args.report_only:
         template("SIM_COMPILE")
         if out.exists():
             shutil.rmtree(out)
         out.mkdir(parents=True)
-        status, expected = run_tests(args, out)
-        if status != 0:
-            failures.append("the test list did not pass, so its coverage is incomplete")
+        if run_tests(args, out, runs) != 0:
+            failures.append("a coverage run failed, so the coverage is incomplete")
 
     # merge
     inputs, merged = merge(out)
     if not inputs:
         sys.exit(f"no coverage data under {shown(out / 'sim')}")
-    if expected is not None and len(inputs) != expected:
-        failures.append(f"{expected} simulations ran but {len(inputs)} left coverage data")
+    if len(inputs) != len(runs):
+        failures.append(f"{len(runs)} simulations were listed but {len(inputs)} left coverage data")
     points = read_points(merged)
 
     # lines and branches
     arms = []
     figures = code_figures(points, exclusions, arms)
+    for file in rtl_files(builds):
+        empty = next((item for item in exclusions if item.kind == "nocode" and item.target == file), None)
+        if empty:
+            empty.used = True
+        if empty and file in figures:
+            failures.append(f"{shown(args.exclusions)}:{empty.number}: {file} is listed as without code "
+                            "but has coverage points")
+        elif file not in figures:
+            failures.append(f"{file} has no coverage data")
     report = [f"{'file':28} {'lines':>14} {'branches':>14} {'excluded':>9}"]
     totals = [0, 0, 0, 0]
     areas = []
@@ -286,22 +362,52 @@ def main():
     # cover points
     report.append("")
     report.append("cover points")
-    missing = 0
+    cover_hit = cover_missed = cover_excluded = 0
     for kind, name, count, waived in cover_figures(points, exclusions):
-        if count:
+        if waived:
+            state = f"excluded, hit {count}" if count else "excluded"
+            cover_excluded += 1
+        elif count:
             state = f"{count}"
-        elif waived:
-            state = "excluded"
+            cover_hit += 1
         else:
             state = "MISSED"
-            missing += 1
+            cover_missed += 1
         report.append(f"  {kind:9} {name:56} {state}")
-    if missing:
-        failures.append(f"{missing} cover points were never hit")
+    if cover_missed:
+        failures.append(f"{cover_missed} cover points were never hit")
 
     for item in exclusions:
+        where = f"{shown(args.exclusions)}:{item.number}"
         if not item.used:
-            failures.append(f"{shown(args.exclusions)}:{item.number}: exclusion matches no coverage point")
+            failures.append(f"{where}: exclusion matches no coverage point")
+        elif item.hit and item.kind != "nocode":
+            failures.append(f"{where}: excluded point was hit {item.hit} times, so its reason no longer holds")
+
+    # summary
+    excluded_lines = sum(figure[4] for figure in figures.values())
+    excluded_arms = sum(figure[5] for figure in figures.values())
+    report.append("")
+    report.append(f"summary, {' and '.join(builds)} build, {len(inputs)} of {len(runs)} runs with data")
+    report.append(f"  lines         {totals[0]}/{totals[1]} {line_total:.1f} % (target {TARGET:.0f} %)")
+    report.append(f"  branches      {totals[2]}/{totals[3]} {branch_total:.1f} % (target {TARGET:.0f} %)")
+    for build in builds:
+        build_points = []
+        for path in inputs:
+            if path.parent.name.split("_")[1] == build:
+                build_points += read_points(path)
+        build_figures = code_figures(build_points, exclusions, [], record=False).values()
+        hit = [sum(figure[index] for figure in build_figures) for index in range(4)]
+        if not hit[1]:
+            report.append(f"  {build + ' build':13} no coverage data")
+            failures.append(f"the {build} build left no coverage data")
+            continue
+        report.append(f"  {build + ' build':13} lines {hit[0]}/{hit[1]} {percent(hit[0], hit[1]):.1f} %, "
+                      f"branches {hit[2]}/{hit[3]} {percent(hit[2], hit[3]):.1f} %")
+    report.append(f"  cover points  {cover_hit} hit, {cover_missed} missed, {cover_excluded} excluded")
+    report.append(f"  exclusions    {len(exclusions)} entries: {excluded_lines} lines, {excluded_arms} branch arms, "
+                  f"{cover_excluded} cover points, "
+                  f"{sum(item.kind == 'nocode' for item in exclusions)} files without code")
 
     text = "\n".join(report) + "\n"
     (out / "report.txt").write_text(text)
