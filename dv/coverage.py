@@ -138,7 +138,7 @@ def coverage_runs(testlist, coverage_list):
             # every Verilator run starts from a random two-state state, so the marker adds nothing
             words = [word for word in words if word != "start=random"]
             listed.append(words)
-    included, own = [], []
+    included, own, skipped = [], [], {}
     for number, raw in enumerate(coverage_list.read_text().splitlines(), 1):
         words = list_words(raw)
         where = f"{shown(coverage_list)}:{number}"
@@ -146,20 +146,25 @@ def coverage_runs(testlist, coverage_list):
             continue
         if words[0] == "include" and len(words) == 2 and words[1] in BUILDS:
             included.append(words[1])
+        elif words[0] == "skip" and len(words) >= 5 and words[1] in ("top", "unit") and words[2] in BUILDS:
+            if not any(test[:3] == words[1:4] for test in listed):
+                errors.append(f"{where}: the test list has no {' '.join(words[1:4])} run")
+            skipped[tuple(words[1:4])] = " ".join(words[4:])
         elif len(words) >= 4 and words[0] in ("top", "unit") and words[1] in BUILDS:
             if not any(test[:3] == words[:3] for test in listed):
                 errors.append(f"{where}: the test list has no {' '.join(words[:3])} run")
             own.append(words)
         else:
-            errors.append(f"{where}: expected 'include <build>' or '<kind> <build> <name> <seed> [plusargs]'")
-    replaced = {tuple(words[:3]) for words in own}
+            errors.append(f"{where}: expected 'include <build>', 'skip <kind> <build> <name> <reason>' "
+                          "or '<kind> <build> <name> <seed> [plusargs]'")
+    replaced = {tuple(words[:3]) for words in own} | set(skipped)
     runs = [test for test in listed if test[1] in included and tuple(test[:3]) not in replaced]
     runs += own
     unique = []
     for words in runs:
         if words not in unique:
             unique.append(words)
-    return unique, errors
+    return unique, skipped, errors
 
 
 def run_tests(args, out, runs):
@@ -241,6 +246,19 @@ def code_figures(points, exclusions, arms, record=True):
     return figures
 
 
+def unreached_instances(points, exclusions):
+    counts = defaultdict(int)
+    for fields, count in points:
+        file = fields.get("f", "")
+        kind = fields.get("t")
+        if file.startswith("rtl/") and kind in ("line", "branch"):
+            line = int(fields.get("l", 0))
+            arm = fields.get("o", "") if kind == "branch" else None
+            if not any(item.covers(file, line, arm) for item in exclusions):
+                counts[(file, line, fields.get("o", ""), fields.get("h", ""))] += count
+    return sorted(key for key, count in counts.items() if count == 0)
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -296,7 +314,7 @@ def main():
     for path in (args.testlist, args.coverage_list):
         if not path.exists():
             sys.exit(f"{shown(path)} is missing")
-    runs, errors = coverage_runs(args.testlist, args.coverage_list)
+    runs, skipped, errors = coverage_runs(args.testlist, args.coverage_list)
     failures += errors
     if not runs:
         sys.exit(f"{shown(args.coverage_list)} selects no run")
@@ -329,7 +347,7 @@ def main():
         if empty and file in figures:
             failures.append(f"{shown(args.exclusions)}:{empty.number}: {file} is listed as without code "
                             "but has coverage points")
-        elif file not in figures:
+        elif not empty and file not in figures:
             failures.append(f"{file} has no coverage data")
     report = [f"{'file':28} {'lines':>14} {'branches':>14} {'excluded':>9}"]
     totals = [0, 0, 0, 0]
@@ -358,6 +376,18 @@ def main():
     report.append("uncovered branch arms")
     for file, line, arm in sorted(arms):
         report.append(f"  {file}:{line} {arm}")
+
+    # per instance, for information only
+    build_points = {build: [] for build in builds}
+    for path in inputs:
+        build = path.parent.name.split("_")[1]
+        if build in build_points:
+            build_points[build] += read_points(path)
+    report.append("")
+    report.append("points not reached in these instances of each build")
+    for build in builds:
+        for file, line, arm, instance in unreached_instances(build_points[build], exclusions):
+            report.append(f"  {build:5} {file}:{line} {arm} in {instance}")
 
     # cover points
     report.append("")
@@ -392,11 +422,7 @@ def main():
     report.append(f"  lines         {totals[0]}/{totals[1]} {line_total:.1f} % (target {TARGET:.0f} %)")
     report.append(f"  branches      {totals[2]}/{totals[3]} {branch_total:.1f} % (target {TARGET:.0f} %)")
     for build in builds:
-        build_points = []
-        for path in inputs:
-            if path.parent.name.split("_")[1] == build:
-                build_points += read_points(path)
-        build_figures = code_figures(build_points, exclusions, [], record=False).values()
+        build_figures = code_figures(build_points[build], exclusions, [], record=False).values()
         hit = [sum(figure[index] for figure in build_figures) for index in range(4)]
         if not hit[1]:
             report.append(f"  {build + ' build':13} no coverage data")
@@ -405,6 +431,8 @@ def main():
         report.append(f"  {build + ' build':13} lines {hit[0]}/{hit[1]} {percent(hit[0], hit[1]):.1f} %, "
                       f"branches {hit[2]}/{hit[3]} {percent(hit[2], hit[3]):.1f} %")
     report.append(f"  cover points  {cover_hit} hit, {cover_missed} missed, {cover_excluded} excluded")
+    for test, reason in skipped.items():
+        report.append(f"  not run       {' '.join(test)}: {reason}")
     report.append(f"  exclusions    {len(exclusions)} entries: {excluded_lines} lines, {excluded_arms} branch arms, "
                   f"{cover_excluded} cover points, "
                   f"{sum(item.kind == 'nocode' for item in exclusions)} files without code")
