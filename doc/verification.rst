@@ -686,41 +686,91 @@ Code coverage
 -------------
 
 Line and branch coverage are measured in Verilator, because the team
-simulator counts neither. ``make coverage`` compiles the top-level testbench
-and the unit testbenches of the small build with line and user coverage,
-runs every ``top`` and ``unit`` line of the small build in
-``dv/tests/testlist.txt``, merges the data of all runs and reports each file
-of ``rtl/``. Testbench, model and assertion code is left out of the figures.
-The large build is not measured, because its Verilator compile alone takes
-over 5 minutes at reduced optimization. Both builds use the same RTL with
-other parameter values.
+simulator counts neither. ``make coverage`` builds the same class-based
+testbench and the unit testbenches with line and user coverage, runs the
+coverage list in parallel on every core, merges the data of all runs and
+reports each file of ``rtl/``. Testbench, model and assertion code is left
+out of the figures. ``.ci/run`` runs the target.
 
 A line is a source line of a procedural statement as Verilator counts it, so
 continuous assignments and port connections have no line count. A branch is
 one arm of an ``if`` or of a ``?:`` operator. A point that is reached in any
-instance of a module is covered.
+instance of a module, in either build, is covered.
 
 The target is 90 % of the lines and 90 % of the branches, each summed over
 all RTL files after the exclusions. ``make coverage`` fails when:
 
 * either total is below the target,
-* a test of the list fails, or a simulation leaves no coverage data,
+* a run of the list fails or times out (900 s per run), or a run leaves no
+  coverage data,
+* a file of a build's file list has no coverage data and is not listed as
+  a file without code, or a build has no data at all,
 * a bin of the test plan's covergroups or a ``cover`` statement of the
   assertion files is never hit and not excluded,
-* an exclusion has no reason or matches no coverage point.
+* an exclusion has no reason, matches no source line or no coverage point,
+  or excludes a point that was hit.
 
-The target takes about 4 minutes on 8 cores, most of it in the compile.
+The target prints the figures per file, the uncovered lines and branch
+arms, every cover bin with its hits and a closing summary of lines,
+branches, the figures of each build, cover points hit, missed and excluded,
+and the exclusions used.
 
 =============================  ===============================================
 Output in ``build/coverage/``  Contents
 =============================  ===============================================
-``report.txt``                 figures per file, uncovered line ranges and
-                               branch arms, every cover bin with its hits
+``report.txt``                 the printed report
 ``annotated/``                 sources with hit counts, uncovered lines
                                marked with ``%``
 ``merged.dat``                 coverage data of all runs
 ``tests/``                     one log per simulation
 =============================  ===============================================
+
+Coverage list
+~~~~~~~~~~~~~
+
+``dv/tests/coverage_list.txt`` names the runs. ``include small`` takes every
+``top`` and ``unit`` run of the small build from ``dv/tests/testlist.txt``,
+so a test added there is measured without an edit. A run line in the test
+list format replaces the test list's runs of the same kind, build and test,
+and for a build that is not included it adds the run. A line
+``skip <kind> <build> <test> <reason>`` leaves the test out, and the report
+prints the reason. A run or skip line whose test is not in the test list
+fails the target. The marker ``start=random`` is dropped, because every
+Verilator run starts from a random two-state state.
+
+Verilator runs the search tests that draw tables until the model shows a
+case up to a hundred times slower than the team simulator, because it
+randomizes a job for every draw. The list therefore runs one seed of
+``search_oscillator`` and of ``search_out_of_image`` (about 140 s and 220 s
+built for coverage) and leaves ``search_r3`` out.
+
+Every RTL source line of the large build is also elaborated by the small
+build, as a comparison of the coverage points in the code that Verilator
+generates for each build showed. The large build differs in the number of
+instances (64 lanes, four snapshots, more merge levels of the candidate
+sort), which the small build cannot reach. The list therefore adds 16 short
+runs of the large build. Their coverage compile is the longest step of the
+target. It took 16 minutes with four compile jobs on this machine under
+other load, 6 of them in Verilator's conversion of the source, against 3
+minutes for the small build.
+
+Not measured
+~~~~~~~~~~~~
+
+The branch of the RAM wrappers ``chv_ram_1p`` and ``chv_ram_2p`` that maps
+an array to the SRAM macros (tiles, bank select register and bank
+multiplexers) is elaborated only under ``CHV_SRAM_MACROS``, which synthesis
+alone defines, so no simulation measures it.
+
+``search_r3`` is left out of the list, because it draws about 180,000 tables
+and randomizes a job for each, which takes Verilator over 30 minutes
+(``tools/README.rst``). No seed shortens it much, because a case turns up in
+about one draw in 45,000.
+
+The figures count a line or branch arm as covered when any instance reaches
+it, so an instance that no run reaches is hidden by another instance of the
+same module. The report lists, for information, the points of each build
+that some instance leaves unreached. They do not fail the target.
 
 Cover points
 ~~~~~~~~~~~~
@@ -735,11 +785,13 @@ Exclusions
 ~~~~~~~~~~
 
 ``dv/coverage_exclusions.txt`` holds one exclusion per line, followed by its
-reason. An RTL exclusion names a file and a line or line range, and can be
-narrowed to one branch arm (``rtl/chv_synd_intake.v:195@cond_then``). A bin
-exclusion names the bin (``cover cg_job.status_x_err.rejected_x_none``).
-Line numbers must be updated when the RTL moves. A stale entry fails the
-target.
+reason. An RTL exclusion names a file and a regular expression between
+slashes, and takes every coverage point on the lines that the expression
+matches. It can be narrowed to one branch arm
+(``rtl/chv_synd_intake.v /wait_count_more = .../@cond_then``). A bin
+exclusion names the bin (``cover cg_job.status_x_err.rejected_x_none``). A
+file without procedural code is named with ``nocode``. Because exclusions
+name the text and not the line number, they follow the RTL when it moves.
 
 =========================  ===================================================
 Excluded                   Reason
@@ -751,10 +803,16 @@ wait counter saturation    needs 2^32 cycles of one waiting job
 status and error pairs     only a rejected job has a nonzero error code, and
                            every rejection has one (19 bins)
 stalled rejected result    a rejected job has no correction to stall
+files without code         ``chv_top``, ``chv_synd`` and ``chv_vnu_xbar``
+                           hold instances and continuous assignments only
 =========================  ===================================================
 
 Results
 ~~~~~~~
+
+The figures below come from one run of ``make coverage`` on the RTL of
+commit ``cce8b19``, with two simulations at a time. It passed in 1,006 s.
+All 80 runs of the list passed and left coverage data.
 
 =====================  ==============  ===============
 File                   Lines           Branches
@@ -762,48 +820,44 @@ File                   Lines           Branches
 ``chv_bt.v``           33/33           59/60
 ``chv_bt_pipe.v``      37/37           34/34
 ``chv_bt_search.v``    17/17           17/18
-``chv_bt_snap.v``      10/10           6/6
+``chv_bt_snap.v``      11/11           8/8
 ``chv_cnu.v``          57/57           26/26
 ``chv_code.v``         69/69           54/54
 ``chv_code_check.v``   140/140         54/54
-``chv_osc.v``          25/25           24/24
+``chv_osc.v``          29/29           32/32
 ``chv_osc_merge.v``    14/14           12/12
 ``chv_ram_1p.v``       1/1             4/4
 ``chv_ram_2p.v``       2/2             6/6
-``chv_regs_q.v``       82/91           98/98
+``chv_regs_q.v``       91/91           98/98
 ``chv_synd_format.v``  27/27           8/8
 ``chv_synd_gather.v``  0/0             2/2
 ``chv_synd_intake.v``  42/42           53/53
 ``chv_synd_parity.v``  27/27           16/16
 ``chv_vnu.v``          9/9             35/36
 ``chv_vnu_bank.v``     15/15           22/22
-total                  607/616 (98.5)  530/533 (99.4)
+total                  621/621 (100)   540/543 (99.4)
+large build alone      616/620 (99.4)  539/543 (99.3)
+small build alone      621/621 (100)   540/543 (99.4)
 =====================  ==============  ===============
 
-Every assertion ``cover`` statement is hit. Five bins of the test plan are
-not, so the target fails until tests reach them.
+Every cover point of the test plan and every assertion ``cover`` statement
+was hit (84), apart from the 20 excluded bins.
 
-=======================================  =====================================
-Miss                                     Test that can reach it
-=======================================  =====================================
-``chv_regs_q``: read-back of
-``CODE_N``, ``CODE_M``, ``JOB_BUDGET``,
-``JOB_MISC``, ``JOB_SEED``,              a write and read-back of every RW
-``SYND_TIMEOUT`` and ``IRQ_ENABLE``      register in ``errors_basic``
-``chv_bt``: ``ST_RESULT`` waiting for    none known, because ``chv_bt``
-``res_ready``                            leaves ``ST_SEND`` only after
-                                         ``result_done``
-``chv_bt_search``: ``S_POP`` with        a search pop while ``stop`` is high
-``stop`` high and no outcome             in ``search_random``
-``chv_vnu``: forcing from a prior        ``search_random`` with priors written
-written as -32                           as -32 on forced variables
-``stalled_x_aborted``                    ``abort_decoding`` with ``m_axis``
-                                         stalled during the correction
-``drained_x_one``, ``drained_x_more``    stray packets of one beat and of
-                                         three or more beats
-``missing_x_one``, ``missing_x_more``    ``SYND_MISSING`` on codes with one
-                                         and with three or more syndrome beats
-=======================================  =====================================
+The three branch arms that no run takes are listed below. None is
+excluded.
+
+==============================================  ==============================
+Branch arm                                      Note
+==============================================  ==============================
+``chv_bt.v``, ``ST_RESULT`` with ``res_ready``  not known to be reachable,
+low                                             because ``chv_bt`` leaves
+                                                ``ST_SEND`` only after
+                                                ``result_done``
+``chv_bt_search.v``, ``S_POP`` with ``stop``    a search pop while ``stop`` is
+high and no outcome                             high
+``chv_vnu.v``, forcing from a prior written     a forced variable whose prior
+as -32                                          was written as -32
+==============================================  ==============================
 
 Mutation testing
 ----------------
