@@ -734,8 +734,10 @@ so a test added there is measured without an edit. A run line in the test
 list format replaces the test list's runs of the same kind, build and test,
 and for a build that is not included it adds the run. A line
 ``skip <kind> <build> <test> <reason>`` leaves the test out, and the report
-prints the reason. A run or skip line whose test is not in the test list
-fails the target. The marker ``start=random`` is dropped, because every
+prints the reason. A test named in ``dv/tests/known_issues.txt`` for a
+build is left out of that build in the same way, because a failing run
+leaves incomplete data, and every other failing run fails the target. A run
+or skip line whose test is not in the test list fails the target. The marker ``start=random`` is dropped, because every
 Verilator run starts from a random two-state state.
 
 Verilator runs the search tests that draw tables until the model shows a

@@ -128,7 +128,17 @@ def list_words(raw):
     return raw.split("#", 1)[0].split()
 
 
-def coverage_runs(testlist, coverage_list):
+def known_issues(path):
+    known = {}
+    if path.exists():
+        for raw in path.read_text().splitlines():
+            words = list_words(raw)
+            if len(words) >= 3:
+                known[(words[0], words[1])] = " ".join(words[2:])
+    return known
+
+
+def coverage_runs(testlist, coverage_list, known):
     """Runs of the coverage list, with the test list's runs of every included build."""
     errors = []
     listed = []
@@ -160,6 +170,12 @@ def coverage_runs(testlist, coverage_list):
     replaced = {tuple(words[:3]) for words in own} | set(skipped)
     runs = [test for test in listed if test[1] in included and tuple(test[:3]) not in replaced]
     runs += own
+    # a known failing test leaves incomplete data, so it is reported and left out
+    for words in runs:
+        reason = known.get((words[2], words[1]))
+        if reason:
+            skipped[tuple(words[:3])] = f"known issue: {reason}"
+    runs = [words for words in runs if (words[2], words[1]) not in known]
     unique = []
     for words in runs:
         if words not in unique:
@@ -171,7 +187,7 @@ def run_tests(args, out, runs):
     testlist = out / "testlist.txt"
     testlist.write_text("".join(" ".join(words) + "\n" for words in runs))
     command = [sys.executable, str(ROOT / "dv/run_tests.py"), "--testlist", str(testlist),
-               "--out-dir", str(out), "--jobs", str(args.jobs), "--timeout", str(args.timeout)]
+               "--known-issues", os.devnull, "--out-dir", str(out), "--jobs", str(args.jobs), "--timeout", str(args.timeout)]
     builds = sorted({words[1] for words in runs})
     print(f"running {len(runs)} simulations of the {' and '.join(builds)} build", flush=True)
     return subprocess.run(command, cwd=ROOT).returncode
@@ -299,6 +315,7 @@ def main():
     parser = argparse.ArgumentParser(description="Measure line, branch and cover-point coverage over the test list.")
     parser.add_argument("--testlist", type=Path, default=ROOT / "dv/tests/testlist.txt")
     parser.add_argument("--coverage-list", type=Path, default=ROOT / "dv/tests/coverage_list.txt")
+    parser.add_argument("--known-issues", type=Path, default=ROOT / "dv/tests/known_issues.txt")
     parser.add_argument("--exclusions", type=Path, default=ROOT / "dv/coverage_exclusions.txt")
     parser.add_argument("--out-dir", type=Path, default=ROOT / "build/coverage")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
@@ -314,7 +331,7 @@ def main():
     for path in (args.testlist, args.coverage_list):
         if not path.exists():
             sys.exit(f"{shown(path)} is missing")
-    runs, skipped, errors = coverage_runs(args.testlist, args.coverage_list)
+    runs, skipped, errors = coverage_runs(args.testlist, args.coverage_list, known_issues(args.known_issues))
     failures += errors
     if not runs:
         sys.exit(f"{shown(args.coverage_list)} selects no run")
