@@ -741,8 +741,8 @@ or skip line whose test is not in the test list fails the target. The marker ``s
 Verilator run starts from a random two-state state.
 
 Verilator runs the search tests that draw tables until the model shows a
-case up to a hundred times slower than the team simulator, because it
-randomizes a job for every draw. The list therefore runs one seed of
+case many times slower than the team simulator, because they randomize a
+job for every draw (``tools/README.rst``). The list therefore runs one seed of
 ``search_oscillator`` and of ``search_out_of_image`` (about 140 s and 220 s
 built for coverage) and leaves ``search_r3`` out.
 
@@ -764,10 +764,10 @@ an array to the SRAM macros (tiles, bank select register and bank
 multiplexers) is elaborated only under ``CHV_SRAM_MACROS``, which synthesis
 alone defines, so no simulation measures it.
 
-``search_r3`` is left out of the list, because it draws about 180,000 tables
-and randomizes a job for each, which takes Verilator over 30 minutes
-(``tools/README.rst``). No seed shortens it much, because a case turns up in
-about one draw in 45,000.
+``search_r3`` is left out of the list. It draws about 180,000 tables and
+randomizes a job for each, and a run of seed 3 built for coverage was
+stopped after 15 minutes without a case. No seed shortens it much, because
+a case turns up in about one draw in 45,000.
 
 The figures count a line or branch arm as covered when any instance reaches
 it, so an instance that no run reaches is hidden by another instance of the
