@@ -8,79 +8,83 @@ module chv_bt_sva #(
     parameter PERF_SLOTS_W  = 15,
     parameter SNAPSHOTS     = 4,
     parameter SNAP_W        = 2,
+    parameter SLOT_W        = 3,
     parameter SNAP_DATA_W   = 800
 ) (
-    input                     clk,
-    input                     rst_n,
-    input                     job_start,
-    input                     run_active,
-    input                     run_decoding,
-    input                     result_done,
-    input                     abort_run,
-    input                     pipe_adv_front,
-    input                     pipe_adv_back,
-    input                     rd_stall,
-    input                     wb_hold,
-    input                     drop,
-    input                     decide_go,
-    input                     is_valid,
-    input                     is_parity,
-    input [          W_W-1:0] code_w,
-    input [        ROW_W-1:0] is_row,
-    input                     de_valid,
-    input [        ROW_W-1:0] de_row,
-    input                     de_parity,
-    input [      SLOTS_W-1:0] de_slots,
-    input                     rd_valid,
-    input [        ROW_W-1:0] rd_row,
-    input                     rd_parity,
-    input                     sc_valid,
-    input                     wb_valid,
-    input [        ROW_W-1:0] wb_row,
-    input                     wb_first,
-    input                     wb_parity,
-    input                     pa_valid,
-    input                     os_valid,
-    input                     sum_valid,
-    input                     running,
-    input                     pass_active,
-    input                     copy_last,
-    input                     copy_best_post,
-    input                     copy_best_last,
-    input                     prior_rd_en,
-    input                     init_wr_en,
-    input                     res_valid,
-    input                     res_ready,
-    input [              7:0] run_limit,
-    input                     sweep_start,
-    input                     perf_sweep,
-    input [PERF_CYCLES_W-1:0] perf_cycles,
-    input [ PERF_SLOTS_W-1:0] perf_slots,
-    input                     record_push,
-    input [              2:0] record_count,
-    input                     boundary,
-    input                     snap_read,
-    input                     snap_write,
-    input                     de_restore,
-    input                     rd_restore,
-    input [  SNAP_DATA_W-1:0] snap_rdata,
-    input [  SNAP_DATA_W-1:0] rd_snap,
-    input                     capture_active,
-    input [       SNAP_W-1:0] read_slot,
-    input [       SNAP_W-1:0] write_slot,
-    input                     capture_reg,
-    input                     restore_sweep,
-    input                     working_capture,
-    input                     launch,
-    input                     level_first,
-    input [              2:0] depth,
-    input [             15:0] budget,
-    input [             15:0] trials,
-    input                     trial_go,
-    input                     search_busy,
-    input [       SNAP_W-1:0] level,
-    input                     list_valid,
-    input [              2:0] saves_owed
+    input                            clk,
+    input                            rst_n,
+    input                            job_start,
+    input                            run_active,
+    input                            run_decoding,
+    input                            result_done,
+    input                            abort_run,
+    input                            pipe_adv_front,
+    input                            pipe_adv_back,
+    input                            rd_stall,
+    input                            wb_hold,
+    input                            drop,
+    input                            decide_go,
+    input                            is_valid,
+    input                            is_parity,
+    input [                 W_W-1:0] code_w,
+    input [               ROW_W-1:0] is_row,
+    input                            de_valid,
+    input [               ROW_W-1:0] de_row,
+    input                            de_parity,
+    input [             SLOTS_W-1:0] de_slots,
+    input                            rd_valid,
+    input [               ROW_W-1:0] rd_row,
+    input                            rd_parity,
+    input                            sc_valid,
+    input                            wb_valid,
+    input [               ROW_W-1:0] wb_row,
+    input                            wb_first,
+    input                            wb_parity,
+    input                            pa_valid,
+    input                            os_valid,
+    input                            sum_valid,
+    input                            running,
+    input                            pass_active,
+    input                            copy_last,
+    input                            copy_best_post,
+    input                            copy_best_last,
+    input                            prior_rd_en,
+    input                            init_wr_en,
+    input                            res_valid,
+    input                            res_ready,
+    input [                     7:0] run_limit,
+    input                            sweep_start,
+    input                            perf_sweep,
+    input [       PERF_CYCLES_W-1:0] perf_cycles,
+    input [        PERF_SLOTS_W-1:0] perf_slots,
+    input                            record_push,
+    input [                     2:0] record_count,
+    input                            boundary,
+    input                            snap_read,
+    input                            snap_write,
+    input                            de_restore,
+    input                            rd_restore,
+    input [         SNAP_DATA_W-1:0] snap_rdata,
+    input [         SNAP_DATA_W-1:0] rd_snap,
+    input                            capture_reg,
+    input [              SNAP_W-1:0] read_level,
+    input [              SLOT_W-1:0] read_slot,
+    input [              SLOT_W-1:0] write_slot,
+    input [(SNAPSHOTS+2)*SLOT_W-1:0] slot_map,
+    input                            map_swap,
+    input                            summary,
+    input                            restore_sweep,
+    input [                     2:0] depth,
+    input [                    15:0] budget,
+    input [                    15:0] trials,
+    input                            trial_go,
+    input                            trial_ready,
+    input                            launch_state,
+    input                            stop,
+    input                            search_busy,
+    input [              SNAP_W-1:0] level,
+    input                            list_valid,
+    input [                     2:0] saves_owed
 );
   // checks that look back a cycle start two edges after reset release, since
   // rst_n may rise on a clock edge and the past sample would predate the reset
@@ -279,13 +283,84 @@ module chv_bt_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) first_issue |-> run_sweeps_issued < run_limit);
 
   // snapshots
-  restore_slot_in_range :
+  localparam SLOTS = SNAPSHOTS + 2;
+
+  function automatic bit map_is_permutation(input logic [SLOTS*SLOT_W-1:0] map);
+    bit [SLOTS-1:0] seen;
+    seen = '0;
+    for (int index = 0; index < SLOTS; index++) begin
+      int slot;
+      slot = map[index*SLOT_W+:SLOT_W];
+      if (slot >= SLOTS || seen[slot]) return 1'b0;
+      seen[slot] = 1'b1;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit slot_is_level(input logic [SLOTS*SLOT_W-1:0] map, input int slot);
+    for (int level = 0; level < SNAPSHOTS; level++) begin
+      if (map[level*SLOT_W+:SLOT_W] == slot) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Each physical slot records the summary that decides the sweep it holds. Writes between two
+  // summaries belong to the sweep decided at the next one, writes in a summary cycle to the one
+  // after.
+  int unsigned summaries_seen;
+  int unsigned slot_decider[SLOTS];
+  bit [SLOTS-1:0] slot_undecided;
+  wire [31:0] write_decider = summaries_seen + 1 + (summary ? 1 : 0);
+  wire write_hits_undecided = slot_undecided[write_slot] && slot_decider[write_slot] != write_decider;
+
+  always @(posedge clk) begin
+    if (!rst_n || job_start) begin
+      summaries_seen <= 0;
+      slot_undecided <= '0;
+    end else begin
+      if (summary) begin
+        summaries_seen <= summaries_seen + 1;
+        for (int slot = 0; slot < SLOTS; slot++) begin
+          if (slot_decider[slot] == summaries_seen + 1) slot_undecided[slot] <= 1'b0;
+        end
+      end
+      if (snap_write) begin
+        slot_decider[write_slot]   <= write_decider;
+        slot_undecided[write_slot] <= 1'b1;
+      end
+    end
+  end
+
+  slot_map_is_permutation :
+  assert property (@(posedge clk) disable iff (!rst_n) map_is_permutation(slot_map));
+
+  map_changes_only_by_swap :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) !$past(
+      map_swap
+  ) |-> $stable(
+      slot_map
+  ));
+
+  capture_never_writes_a_level :
+  assert property (@(posedge clk) disable iff (!rst_n) snap_write |-> !slot_is_level(
+      slot_map, write_slot
+  ));
+
+  capture_never_becomes_a_level :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled)
+      snap_write |=> !slot_is_level(
+      slot_map, $past(write_slot)
+  ));
+
+  capture_never_writes_undecided :
+  assert property (@(posedge clk) disable iff (!rst_n) snap_write |-> !write_hits_undecided);
+
+  restore_slot_of_level :
   assert property (@(posedge clk) disable iff (!rst_n)
-      snap_read |-> read_slot < SNAPSHOTS && read_slot < depth);
+      snap_read |-> read_level < depth && read_slot == slot_map[read_level*SLOT_W+:SLOT_W]);
 
   capture_slot_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      snap_write |-> write_slot < SNAPSHOTS && write_slot < depth);
+  assert property (@(posedge clk) disable iff (!rst_n) snap_write |-> write_slot < SLOTS);
 
   one_port_access :
   assert property (@(posedge clk) disable iff (!rst_n) !(snap_read && snap_write));
@@ -294,7 +369,7 @@ module chv_bt_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) snap_write && !sum_valid |-> !restore_sweep);
 
   no_restore_while_capturing :
-  assert property (@(posedge clk) disable iff (!rst_n) snap_read |-> !capture_reg && !capture_active);
+  assert property (@(posedge clk) disable iff (!rst_n) snap_read |-> !capture_reg);
 
   // restore read in IS, data registered at the end of DE
   restore_on_drained_pipe :
@@ -303,11 +378,6 @@ module chv_bt_sva #(
 
   no_capture_behind_restore :
   assert property (@(posedge clk) disable iff (!rst_n) de_restore || rd_restore |-> !snap_write);
-
-  // a trial skips its restore only on the first candidate of a freshly pushed level
-  kept_base_on_pushed_level :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled)
-      launch && !level_first |=> !working_capture);
 
   restore_data_held_in_de :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_settled)
@@ -334,11 +404,22 @@ module chv_bt_sva #(
   trial_only_below_budget :
   assert property (@(posedge clk) disable iff (!rst_n) trial_go |-> trials < budget);
 
+  go_only_at_launch :
+  assert property (@(posedge clk) disable iff (!rst_n) trial_go |-> launch_state && trial_ready);
+
+  ready_held_until_launch :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled)
+      trial_ready && !trial_go |=> stop || (trial_ready && $stable(
+      level
+  )));
+
   level_below_depth :
   assert property (@(posedge clk) disable iff (!rst_n) search_busy |-> level < depth);
 
-  boundary_fits_fixed_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) boundary_cycles < 16);
+  // wait for the pass list (7), at most SNAPSHOTS - 1 pops, the ready cycle, the prior read and
+  // the launch
+  boundary_fits_restore_window :
+  assert property (@(posedge clk) disable iff (!rst_n) boundary_cycles <= 9 + SNAPSHOTS);
 
   saves_in_step :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -430,8 +511,11 @@ module chv_bt_sva #(
   push_cover :
   cover property (@(posedge clk) disable iff (!rst_n) trial_go && level != 0);
 
-  working_base_cover :
-  cover property (@(posedge clk) disable iff (!rst_n) snap_write && restore_sweep == 0 && trials != 0);
+  trial_swap_cover :
+  cover property (@(posedge clk) disable iff (!rst_n) map_swap && trials != 0);
+
+  pass_capture_cover :
+  cover property (@(posedge clk) disable iff (!rst_n) snap_write && wb_parity);
 
   deep_record_queue_cover :
   cover property (@(posedge clk) disable iff (!rst_n) record_count >= 3);
@@ -449,77 +533,81 @@ bind chv_bt chv_bt_sva #(
     .PERF_SLOTS_W (PERF_SLOTS_W),
     .SNAPSHOTS    (SNAPSHOTS),
     .SNAP_W       (SNAP_W),
+    .SLOT_W       (SLOT_W),
     .SNAP_DATA_W  (CS_ROW_W + LANES * `CHV_POST_W)
 ) u_bt_sva (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .job_start      (job_start),
-    .run_active     (run_active),
-    .run_decoding   (run_decoding),
-    .result_done    (result_done),
-    .abort_run      (abort_run),
-    .pipe_adv_front (pipe_adv_front),
-    .pipe_adv_back  (pipe_adv_back),
-    .rd_stall       (rd_stall),
-    .wb_hold        (u_pipe.wb_hold),
-    .drop           (drop),
-    .decide_go      (decide_go),
-    .is_valid       (is_valid),
-    .is_parity      (u_pipe.issue_parity_reg),
-    .code_w         (code_w),
-    .is_row         (is_row),
-    .de_valid       (de_valid),
-    .de_row         (de_row),
-    .de_parity      (u_pipe.de_parity_reg),
-    .de_slots       (de_slots),
-    .rd_valid       (rd_valid),
-    .rd_row         (rd_row),
-    .rd_parity      (rd_parity),
-    .sc_valid       (sc_valid),
-    .wb_valid       (wb_valid),
-    .wb_row         (wb_row),
-    .wb_first       (u_pipe.wb_first_reg),
-    .wb_parity      (wb_parity),
-    .pa_valid       (pa_valid),
-    .os_valid       (os_valid),
-    .sum_valid      (sum_valid),
-    .running        (running),
-    .pass_active    (pass_reg),
-    .copy_last      (copy_last),
-    .copy_best_post (copy_best_post),
-    .copy_best_last (copy_best_last),
-    .prior_rd_en    (prior_rd_en),
-    .init_wr_en     (init_wr_en),
-    .res_valid      (res_valid),
-    .res_ready      (res_ready),
-    .run_limit      (run_limit_reg),
-    .sweep_start    (sweep_start),
-    .perf_sweep     (perf_sweep),
-    .perf_cycles    (perf_cycles),
-    .perf_slots     (perf_slots),
-    .record_push    (u_pipe.record_push),
-    .record_count   (u_pipe.record_count_reg),
-    .boundary       (searching || state_reg == ST_PRIOR || state_reg == ST_LAUNCH),
-    .snap_read      (snap_read),
-    .snap_write     (snap_write),
-    .de_restore     (u_pipe.de_valid_reg && u_pipe.de_restore_reg),
-    .rd_restore     (rd_restore),
-    .snap_rdata     (u_snap.rdata),
-    .rd_snap        ({rd_snap_post, rd_snap_cs}),
-    .capture_active (capture_active),
-    .read_slot      (run_level_reg),
-    .write_slot     (capture_slot),
-    .capture_reg    (capture_reg),
-    .restore_sweep  (run_restore_reg && run_sweep_reg == 0),
-    .working_capture(!run_plain_reg && !run_restore_reg && run_sweep_reg == 0),
-    .launch         (searching && trial_go && !job_end),
-    .level_first    (u_search.next == 0),
-    .depth          (depth_reg),
-    .budget         (budget_reg),
-    .trials         (res_trials),
-    .trial_go       (trial_go),
-    .search_busy    (u_search.state_reg != 0),
-    .level          (u_search.top_reg),
-    .list_valid     (list_valid),
-    .saves_owed     (save_count_reg)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .job_start     (job_start),
+    .run_active    (run_active),
+    .run_decoding  (run_decoding),
+    .result_done   (result_done),
+    .abort_run     (abort_run),
+    .pipe_adv_front(pipe_adv_front),
+    .pipe_adv_back (pipe_adv_back),
+    .rd_stall      (rd_stall),
+    .wb_hold       (u_pipe.wb_hold),
+    .drop          (drop),
+    .decide_go     (decide_go),
+    .is_valid      (is_valid),
+    .is_parity     (u_pipe.issue_parity_reg),
+    .code_w        (code_w),
+    .is_row        (is_row),
+    .de_valid      (de_valid),
+    .de_row        (de_row),
+    .de_parity     (u_pipe.de_parity_reg),
+    .de_slots      (de_slots),
+    .rd_valid      (rd_valid),
+    .rd_row        (rd_row),
+    .rd_parity     (rd_parity),
+    .sc_valid      (sc_valid),
+    .wb_valid      (wb_valid),
+    .wb_row        (wb_row),
+    .wb_first      (u_pipe.wb_first_reg),
+    .wb_parity     (wb_parity),
+    .pa_valid      (pa_valid),
+    .os_valid      (os_valid),
+    .sum_valid     (sum_valid),
+    .running       (running),
+    .pass_active   (pass_reg),
+    .copy_last     (copy_last),
+    .copy_best_post(copy_best_post),
+    .copy_best_last(copy_best_last),
+    .prior_rd_en   (prior_rd_en),
+    .init_wr_en    (init_wr_en),
+    .res_valid     (res_valid),
+    .res_ready     (res_ready),
+    .run_limit     (run_limit_reg),
+    .sweep_start   (sweep_start),
+    .perf_sweep    (perf_sweep),
+    .perf_cycles   (perf_cycles),
+    .perf_slots    (perf_slots),
+    .record_push   (u_pipe.record_push),
+    .record_count  (u_pipe.record_count_reg),
+    .boundary      (searching || state_reg == ST_PRIOR || state_reg == ST_LAUNCH),
+    .snap_read     (snap_read),
+    .snap_write    (snap_write),
+    .de_restore    (u_pipe.de_valid_reg && u_pipe.de_restore_reg),
+    .rd_restore    (rd_restore),
+    .snap_rdata    (u_snap.rdata),
+    .rd_snap       ({rd_snap_post, rd_snap_cs}),
+    .capture_reg   (u_decide.capture_reg),
+    .read_level    (run_level_reg),
+    .read_slot     (restore_slot),
+    .write_slot    (capture_slot),
+    .slot_map      (u_decide.map_reg),
+    .map_swap      (u_decide.keep),
+    .summary       (summary),
+    .restore_sweep (!run_plain_reg && !pass_reg && run_sweep_reg == 0),
+    .depth         (depth_reg),
+    .budget        (budget_reg),
+    .trials        (res_trials),
+    .trial_go      (trial_go),
+    .trial_ready   (trial_ready),
+    .launch_state  (state_reg == ST_LAUNCH),
+    .stop          (abort_now),
+    .search_busy   (u_search.state_reg != 0),
+    .level         (u_search.top_reg),
+    .list_valid    (list_valid),
+    .saves_owed    (u_decide.save_count_reg)
 );
