@@ -432,8 +432,9 @@ reason). The scoreboard and the checks of the test itself stay.
 both builds, beside their four-state runs. A known issue listed for a test
 and build applies to both runs.
 
-The random start was checked on copies of ``rtl/``, each with one reset
-assignment of ``chv_regs_q`` removed, in the small build.
+The random start was checked on copies of ``rtl/`` of commit ``cce8b19``,
+each with one reset assignment of ``chv_regs_q`` removed, in the small
+build.
 
 =====================================  =====================================  =====================================
 Register without reset                 Four-state runs                        Random-start runs
