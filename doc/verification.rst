@@ -901,15 +901,18 @@ Results
 ~~~~~~~
 
 The figures below come from one run of ``make coverage`` on the RTL of
-commit ``cce8b19``, with two simulations at a time. It passed in 1,006 s.
-All 80 runs of the list passed and left coverage data.
+the exact-count revision (commit ``eb84595``), with two simulations at a
+time. It took 553 s. The target failed, because the unit test ``tb_vnu``
+fails at that commit in both simulators, so its two runs left no data. The
+other 85 runs passed and left data.
 
 =====================  ==============  ===============
 File                   Lines           Branches
 =====================  ==============  ===============
-``chv_bt.v``           33/33           59/60
+``chv_bt.v``           42/42           41/42
+``chv_bt_decide.v``    34/34           26/26
 ``chv_bt_pipe.v``      37/37           34/34
-``chv_bt_search.v``    17/17           17/18
+``chv_bt_search.v``    17/17           18/18
 ``chv_bt_snap.v``      11/11           8/8
 ``chv_cnu.v``          57/57           26/26
 ``chv_code.v``         69/69           54/54
@@ -925,15 +928,15 @@ File                   Lines           Branches
 ``chv_synd_parity.v``  27/27           16/16
 ``chv_vnu.v``          9/9             35/36
 ``chv_vnu_bank.v``     15/15           22/22
-total                  621/621 (100)   540/543 (99.4)
-large build alone      616/620 (99.4)  539/543 (99.3)
-small build alone      621/621 (100)   540/543 (99.4)
+total                  664/664 (100)   549/551 (99.6)
+large build alone      659/663 (99.4)  546/551 (99.1)
+small build alone      664/664 (100)   549/551 (99.6)
 =====================  ==============  ===============
 
 Every cover point of the test plan and every assertion ``cover`` statement
-was hit (84), apart from the 20 excluded bins.
+was hit (85), apart from the 20 excluded bins.
 
-The three branch arms that no run takes are listed below. None is
+The two branch arms that no run takes are listed below. Neither is
 excluded.
 
 ==============================================  ==============================
@@ -943,8 +946,6 @@ Branch arm                                      Note
 low                                             because ``chv_bt`` leaves
                                                 ``ST_SEND`` only after
                                                 ``result_done``
-``chv_bt_search.v``, ``S_POP`` with ``stop``    a search pop while ``stop`` is
-high and no outcome                             high
 ``chv_vnu.v``, forcing from a prior written     a forced variable whose prior
 as -32                                          was written as -32
 ==============================================  ==============================
