@@ -840,9 +840,9 @@ generates for each build showed. The large build differs in the number of
 instances (64 lanes, four snapshots, more merge levels of the candidate
 sort), which the small build cannot reach. The list therefore adds 16 short
 runs of the large build. Their coverage compile is the longest step of the
-target. It took 16 minutes with four compile jobs on this machine under
-other load, 6 of them in Verilator's conversion of the source, against 3
-minutes for the small build.
+target. With four compile jobs on this machine under other load it took 8
+and 16 minutes in two runs, 5 and 6 of them in Verilator's conversion of
+the source, against 3 minutes for the small build.
 
 Not measured
 ~~~~~~~~~~~~
