@@ -842,7 +842,7 @@ sort), which the small build cannot reach. The list therefore adds 16 short
 runs of the large build. Their coverage compile is the longest step of the
 target. With four compile jobs on this machine under other load it took 8
 and 16 minutes in two runs, 5 and 6 of them in Verilator's conversion of
-the source, against 3 minutes for the small build.
+the source, against 2 and 3 minutes for the small build.
 
 Not measured
 ~~~~~~~~~~~~
