@@ -439,7 +439,10 @@ sweep j + 1, or during the pass after sweep j, belongs to sweep j.
 ``chv_bt_decide`` keeps a queue of list saves in summary order, one entry
 per summary, marked when that summary's decision kept its spare. The list
 that arrives for a marked entry is written to the level being built. Lists
-of first sweeps and of sweeps that are not kept are dropped. ``seed_load``
+of first sweeps and of sweeps that are not kept are dropped. A job start
+clears the marks but not the entries, because the list of the summary that
+ended the previous job can arrive after the next job has started. That list
+then meets its own unmarked entry and is dropped. ``seed_load``
 loads the LFSR at job start. ``forced_mask`` and ``forced_var`` hold the
 candidates forced on the current path and are stable during a sweep and its
 pass.
@@ -460,8 +463,9 @@ E      list of the first ``job_k`` entries formed from the running list
 =====  ==================================================================
 
 The list registers load at the end of E. Sweeps of one row are still at
-least two cycles apart because of the hold at WB, so at most four list
-saves are pending in ``chv_bt_decide``.
+least two cycles apart, because the row reads the variables that the same
+row of the previous sweep writes and stalls one cycle in RD behind it. At
+most four list saves are therefore pending in ``chv_bt_decide``.
 
 Search controller
 ~~~~~~~~~~~~~~~~~

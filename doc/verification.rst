@@ -16,22 +16,29 @@ default and the small build is selected by ``CHV_SMALL`` on the compile line.
 The file list ``dv/tb/tb_top.f`` holds only testbench files, and the RTL file
 list of the build is added in front of it.
 
-==========================  ==================================================
-File                        Contents
-==========================  ==================================================
-``dv/tb/chv_if.sv``         port interfaces and the cycle counter
-``dv/tb/chv_tb_pkg.sv``     build constants and the classes below
-``dv/tb/chv_code.svh``      edge table, its memory image and the check pass
-``dv/tb/chv_model.svh``     decoder and search model, check-node helper
-``dv/tb/chv_gen.svh``       random tables, priors and syndromes
-``dv/tb/chv_selftest.svh``  model self-test
-``dv/tb/chv_drivers.svh``   bus drivers, syndrome source and result sink
-``dv/tb/chv_env.svh``       host sequences, monitor, scoreboard, coverage
-``dv/tb/chv_tests.svh``     the tests
-``dv/tb/chv_directed_*``    directed tests of the search and the interfaces
-``dv/tb/tb_top.sv``         clock, reset, ``chv_top``, test selection
-``dv/sva/chv_top_sva.sv``   port assertions, bound to ``chv_top``
-==========================  ==================================================
+============================  ================================================
+File                          Contents
+============================  ================================================
+``dv/tb/chv_if.sv``           port interfaces and the cycle counter
+``dv/tb/chv_tb_pkg.sv``       build constants and the classes below
+``dv/tb/chv_code.svh``        edge table, its memory image and the check pass
+``dv/tb/chv_arith.svh``       saturation, normalization, prior, history count
+                              and LFSR functions, shared with the unit
+                              testbenches
+``dv/tb/chv_model.svh``       decoder and search model, check-node helper
+``dv/tb/chv_restore.svh``     trace of the restore and working-state sweeps and
+                              its comparison with the captured base
+``dv/tb/chv_gen.svh``         random tables, priors and syndromes
+``dv/tb/chv_selftest.svh``    model self-test
+``dv/tb/chv_drivers.svh``     bus drivers, syndrome source and result sink
+``dv/tb/chv_env.svh``         host sequences, monitor, scoreboard, coverage
+``dv/tb/chv_tests.svh``       the tests
+``dv/tb/chv_directed_*``      directed tests of the search and the interfaces
+``dv/tb/tb_top.sv``           clock, reset, ``chv_top``, test selection
+``dv/tb/chv_restore_mon.sv``  monitor of the snapshot and forcing signals,
+                              bound to ``chv_top``
+``dv/sva/chv_top_sva.sv``     port assertions, bound to ``chv_top``
+============================  ================================================
 
 A test is selected with ``+TEST=<name>`` and seeded with ``+SEED=<n>``. Every
 test runs under a watchdog of ``+TIMEOUT=<cycles>`` (4,000,000 by default),
@@ -146,7 +153,63 @@ counters                   ``CNT_JOBS`` and ``CNT_FAILED`` equal to the jobs
 abort                      after an ``ABORT`` write to a decoding job, its
                            header within ``2 * IC`` cycles of the write,
                            whatever its status
+restore                    for every trial, the first sweep reads the state
+                           of the level's base sweep bit for bit, and the
+                           forced lane follows the forcing rule (see
+                           `Restore check`_)
+restore window             from the issue of the last row of the previous
+                           phase's last sweep to the issue of the trial's
+                           first row, at most IC cycles
 =========================  ====================================================
+
+Restore check
+~~~~~~~~~~~~~
+
+``chv_restore_mon`` is bound to ``chv_top`` and samples the interface
+signals of the microarchitecture document. Every row that leaves RD opens or
+extends the trace of its sweep or parity-only pass, with its issue cycle,
+``rd_restore``, ``rd_force_en``, ``force_var``, ``force_prior``,
+``rd_snap_cs``, ``rd_snap_post`` and ``rd_r_old``. The same row's ``sc_msg``
+is taken when SC advances, and ``wb_cs_old`` and ``wb_post_old`` when WB
+advances. The monitor follows a row from RD to WB by the advance enables and
+reports an error when ``wb_row`` disagrees. A trace is kept per job and
+taken by the scoreboard with the job's result packet.
+
+The model records, for every trial it starts, the level's base sweep (the
+best plain-BP sweep for level 0, the pushing trial's best sweep for a pushed
+level) and the candidate. The state of sweep k is the check-state row and the
+first-occurrence posteriors that the next sweep or parity-only pass of the
+design reads, which is the data that a capture stores. For trial t the scoreboard checks:
+
+* that the sweep or parity-only pass after the base sweep read its data
+  without a restore, so that a capture of it exists,
+* on a restore, ``rd_snap_cs`` and ``rd_snap_post`` of every row equal to
+  that capture (active lanes, valid descriptors and first-occurrence
+  posteriors), and without a restore, that the trial's first sweep is the
+  first sweep after the base,
+* the data that the trial's first sweep carried to WB equal to the capture,
+* the capture equal to the model's base state (check state and posteriors),
+* ``force_var`` equal to the model's candidate and ``force_prior`` equal to
+  its prior,
+* ``rd_r_old`` of every active lane decoded from the captured check state,
+  and ``sc_msg`` of every first-occurrence lane equal to
+  ``sat6(P - R_old)``, where P is the captured posterior and, at the
+  candidate's first occurrence, ``sat8(P + f - p)`` with ``f = +31`` when P
+  is negative and -31 otherwise,
+* the restore window against IC.
+
+Lanes other than the forced one are thus compared bit for bit with the
+uninterrupted run. A trial whose first sweep is cut short by an abort is
+compared only when the model also started it.
+
+``dv/mutants/restore_faults.sh`` shows that the check fails on a faulty
+design. It runs the search tests of the small build on copies of ``rtl/`` in
+which ``chv_bt_snap`` uses a memory model of the script instead of
+``chv_ram_1p``. The clean copy must pass. Three copies flip one bit of slot
+0, row 0: the R sign of lane 0 as it is written (``capture_sign``), the
+posterior of lane 0 as it is written (``capture_post``) and the R sign of
+lane 0 as it is read (``restore_sign``). Each must fail with restore check
+errors. The script is not part of ``make test``.
 
 The submit cycle is the cycle in which the later of the address and data
 handshakes of the ``JOB_SUBMIT`` write took place. The cycle bound uses the
@@ -408,12 +471,13 @@ them. Cases that the design before the exact count passed were left out of
 ``x1.txt``.
 
 The restore property (a restore followed by a trial with no flip reproduces
-the uninterrupted run) is checked in the model self-test only. Posteriors,
-check states, the counts of checks unsatisfied at update and of late flips
-and the hard decisions must match for three sweeps, and X from the second
-sweep on, because the first sweep after a restore evaluates the hard decision
-of the sweep before it. The ports cannot show it, because every trial forces
-a flip.
+the uninterrupted run) is checked on the model in the model self-test.
+Posteriors, check states, the counts of checks unsatisfied at update and of
+late flips and the hard decisions must match for three sweeps, and X from
+the second sweep on, because the first sweep after a restore evaluates the
+hard decision of the sweep before it. The ports cannot show it, because
+every trial forces a flip, so the design is checked by the restore check of
+the scoreboard in every test that runs trials.
 
 Random start state
 ------------------
@@ -534,17 +598,18 @@ The model takes the readings below where the specification leaves room.
 Formal proofs
 -------------
 
-The job queue of ``chv_regs_q`` and the search controller
-``chv_bt_search`` are proved with SymbiYosys in the small build. Each proof
-has a harness module in ``formal/`` that instantiates the unit, leaves every
-input free within the assumptions listed below and holds the properties.
+The job queue of ``chv_regs_q``, the search controller ``chv_bt_search``
+and the slot map of the decision unit ``chv_bt_decide`` are proved with
+SymbiYosys in the small build. Each proof has a harness module in
+``formal/`` that instantiates the unit, leaves every input free within the
+assumptions listed below and holds the properties.
 Yosys accepts no SVA sequences or implications, so every assumption and
 property is a clocked ``assert property`` (or ``assume property``) of one
 expression, written as ``!A || B`` where an implication is meant. The
 harnesses read internal registers of the unit by hierarchical name. The
 reader refuses a variable index into a memory of another module, so each
-queue slot is copied into the harness with a constant index. In both
-harnesses ``rst_n`` is low in the first cycle and free afterwards.
+queue slot is copied into the harness with a constant index. In every
+harness ``rst_n`` is low in the first cycle and free afterwards.
 
 ``make formal`` runs four tasks for each proof and fails unless every task
 passes. A failed assertion, a failed induction step, an unreached cover
@@ -556,10 +621,11 @@ Task       Engine              Depth           Purpose
 ``prove``  smtbmc with Yices   8               unbounded proof by k-induction
 ``pdr``    ABC ``pdr``         unbounded       second unbounded proof, which
                                                finds its own invariants
-``bmc``    ABC ``bmc3``        24 (queue),     counterexample trace for a
-                               32 (search)     fault deeper than the
-                                               induction depth
-``cover``  smtbmc with Yices   24 (queue),     every cover statement reached
+``bmc``    ABC ``bmc3``        24 (queue,      counterexample trace for a
+                               decision),      fault deeper than the
+                               32 (search)     induction depth
+``cover``  smtbmc with Yices   24 (queue,      every cover statement reached
+                               decision),
                                40 (search)
 =========  ==================  ==============  ===============================
 
@@ -674,6 +740,23 @@ saves complete. The covers reach a search that spends a budget of 8, a
 search that ends with level 0 exhausted before the budget and a trial at
 level 1.
 
+Decision unit
+~~~~~~~~~~~~~
+
+The harness uses ``SNAPSHOTS`` 2 and leaves the summary, its flags and
+counts, the launch, both level numbers, the write-back advance and
+``list_valid`` free, assuming only that a launch never meets a summary. It
+proves that the slot map stays a permutation, that a capture write never
+targets a level slot and that its slot does not become a level on the next
+edge, that a capture in a summary cycle never targets the spare that this
+summary decides, that at most one slot holds an undecided sweep and that
+this slot is the spare in use, that the restore slot is the slot of the
+restore level, and that the two best-array copies never fire together. The
+``prove`` task closes the proof by 8-step induction and ``pdr`` without a
+depth, and the covers reach a swap with a capture write and a swap while
+neither level is in its reset slot. The list-save queue is outside the
+proof and is checked by ``chv_bt_sva`` in simulation.
+
 Results
 ~~~~~~~
 
@@ -688,9 +771,13 @@ search controller  prove      pass         < 1
 search controller  pdr        pass         < 1
 search controller  bmc        pass         < 1
 search controller  cover      all reached  11
+decision unit      prove      pass         < 1
+decision unit      pdr        pass         < 1
+decision unit      bmc        pass         < 1
+decision unit      cover      all reached  < 1
 =================  =========  ===========  ========
 
-All eight tasks take about 65 s on two cores.
+All twelve tasks take about 70 s.
 
 Each property set was checked against hand-made faults in a copy of the
 unit. The ``bmc`` task found every one: a head that does not advance, a push
