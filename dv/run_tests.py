@@ -7,6 +7,7 @@ import shlex
 import signal
 import subprocess
 import sys
+import threading
 import time
 from dataclasses import dataclass, field
 from pathlib import Path
@@ -17,6 +18,7 @@ BUILDS = ("large", "small")
 TOP_FILES = "dv/tb/tb_top.f"
 GATE_FILES = "dv/tb/tb_gate.f"
 TOP_MODULE = "tb_top"
+STARTS = ("random",)
 
 BAD_LINE = re.compile(r"^(\[\d+\]\s*)?%?(ERROR|FATAL|Error|Fatal)\b")
 PASS_LINE = re.compile(r"^\s*TEST PASSED\b")
@@ -30,6 +32,7 @@ class Test:
     name: str
     seed: str
     plusargs: list
+    start: str = ""
     label: str = ""
     log: Path = None
     status: str = ""
@@ -66,13 +69,23 @@ def read_testlist(path):
     tests = []
     for number, words in read_lines(path):
         if len(words) < 4 or words[0] not in KINDS:
-            sys.exit(f"{path}:{number}: expected '<kind> <build> <name> <seed> [plusargs]', kind one of {KINDS}")
+            sys.exit(f"{path}:{number}: expected '<kind> <build> <name> <seed> [start=random] [plusargs]', "
+                     f"kind one of {KINDS}")
         kind, build, name, seed = words[:4]
         if kind != "py" and build not in BUILDS:
             sys.exit(f"{path}:{number}: build must be one of {BUILDS}")
         if not seed.isdigit():
             sys.exit(f"{path}:{number}: seed must be a decimal number")
-        tests.append(Test(kind, build, name, seed, words[4:]))
+        start, plusargs = "", []
+        for word in words[4:]:
+            if word.startswith("+"):
+                plusargs.append(word)
+            elif word.startswith("start=") and word[len("start="):] in STARTS and kind == "top" and not start:
+                start = word[len("start="):]
+            else:
+                sys.exit(f"{path}:{number}: '{word}' is neither a plusarg nor a start marker of a top-level test "
+                         f"(start={'|'.join(STARTS)})")
+        tests.append(Test(kind, build, name, seed, plusargs, start))
     return tests
 
 
@@ -196,6 +209,12 @@ def judge(test, returncode, timed_out, text, timeout):
     return ""
 
 
+def start_flags(test):
+    if not test.start:
+        return ""
+    return template("SIM_START_" + test.start.upper()).format(seed=test.seed)
+
+
 def run_test(test, targets, run_template, timeout):
     if test.kind == "py":
         env = dict(os.environ, CHV_SEED=test.seed)
@@ -210,11 +229,15 @@ def run_test(test, targets, run_template, timeout):
         plusargs = [f"+SEED={test.seed}"] + test.plusargs
         if test.kind == "top":
             plusargs.insert(0, f"+TEST={test.name}")
+        if test.start and "{start}" not in run_template:
+            test.status, test.reason = "FAIL", "the run template has no {start} field for the start marker"
+            return test
         command = run_template.format(
             filelist=shlex.quote(str(target.filelist)),
             top=target.top,
             work=shlex.quote(str(target.work)),
             seed=test.seed,
+            start=start_flags(test),
             plusargs=" ".join(shlex.quote(arg) for arg in plusargs),
         )
     returncode, timed_out, text, test.seconds = run_logged(command, test.log, timeout, env)
@@ -275,40 +298,67 @@ def main():
     for index, test in enumerate(selected):
         test.label = f"{test.kind} {test.build} {test.name} {test.seed}"
         stem = f"{test.kind}_{test.build}_{test.name}_{test.seed}".replace("/", "-").replace(":", "-")
+        if test.start:
+            test.label += f" start={test.start}"
+            stem += f"_{test.start}"
         if any(other.label == test.label for other in selected[:index]):
             stem += f"_{index}"
         test.log = log_root / f"{stem}.log"
         test.known = known.get((test.name, test.build), "")
 
-    # compiles
-    targets = {}
     needs_simulator = any(test.kind != "py" for test in selected)
     run_template = template("SIM_RUN") if needs_simulator else ""
-    if needs_simulator:
-        compile_template = template("SIM_COMPILE")
-        sim_root = out_dir / "sim"
-        keys = sorted({test.key for test in selected if test.kind != "py"})
-        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            prepared = [prepare_build(key, sim_root, rtl_dir, netlist) for key in keys]
-            for target in pool.map(lambda item: compile_build(item, compile_template, args.compile_timeout), prepared):
-                targets[target.key] = target
-                state = f"failed: {target.error}" if target.error else "done"
-                print(f"compile {' '.join(target.key)} {state}", flush=True)
+    for start in sorted({test.start for test in selected if test.start}):
+        template("SIM_START_" + start.upper())
+    compile_template = template("SIM_COMPILE") if needs_simulator else ""
+    sim_root = out_dir / "sim"
+    targets = {}
+    printing = threading.Lock()
 
-    # runs
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_test, test, targets, run_template, args.timeout) for test in selected]
-        for future in concurrent.futures.as_completed(futures):
-            test = future.result()
-            status = test.status
-            if test.known and status == "FAIL":
-                status = "KNOWN"
-            line = f"{status:5} {test.label} ({test.seconds:.1f} s)"
-            if test.reason:
-                line += f": {test.reason}"
-            if test.known and test.status == "PASS":
-                line += ": listed as known failing, remove it from the known issues"
+    def show(line):
+        with printing:
             print(line, flush=True)
+
+    def finished(future, test):
+        if future.exception():
+            test.status, test.reason = "FAIL", f"runner error: {future.exception()!r}"
+        status = test.status
+        if test.known and status == "FAIL":
+            status = "KNOWN"
+        line = f"{status:5} {test.label} ({test.seconds:.1f} s)"
+        if test.reason:
+            line += f": {test.reason}"
+        if test.known and test.status == "PASS":
+            line += ": listed as known failing, remove it from the known issues"
+        show(line)
+
+    # a build's runs start as soon as its compile ends
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as run_pool:
+        def start_runs(tests):
+            for test in tests:
+                future = run_pool.submit(run_test, test, targets, run_template, args.timeout)
+                future.add_done_callback(lambda done, test=test: finished(done, test))
+
+        def compiled(future, target):
+            if future.exception():
+                target.error = f"runner error: {future.exception()!r}"
+            targets[target.key] = target
+            state = f"failed: {target.error}" if target.error else "done"
+            show(f"compile {' '.join(target.key)} {state}")
+            start_runs([test for test in selected if test.kind != "py" and test.key == target.key])
+
+        start_runs([test for test in selected if test.kind == "py"])
+        keys = sorted({test.key for test in selected if test.kind != "py"})
+        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as compile_pool:
+            for key in keys:
+                target = prepare_build(key, sim_root, rtl_dir, netlist)
+                future = compile_pool.submit(compile_build, target, compile_template, args.compile_timeout)
+                future.add_done_callback(lambda done, target=target: compiled(done, target))
+
+    for test in selected:
+        if not test.status:
+            test.status, test.reason = "FAIL", "did not run"
+            show(f"FAIL  {test.label}: did not run")
 
     passed = sum(test.status == "PASS" for test in selected)
     known_failing = sum(test.status == "FAIL" and bool(test.known) for test in selected)
