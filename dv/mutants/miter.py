@@ -31,11 +31,31 @@ def build_list(build):
     return defines, sources
 
 
-def ports_of(module, defines, sources, work):
-    command = ["read_slang", "-I", str(ROOT / "rtl")]
-    command += [f"-D {define}" for define in defines]
-    command += [str(source) for source in sources] + ["--top", module]
-    script = " ".join(command) + f"; hierarchy -top {module}; write_json -compat-int {work}/ports.json"
+def read_units(defines, sources, tops, cut, params=()):
+    options = ["-I", str(ROOT / "rtl")] + [f"-D {define}" for define in defines]
+    if not cut:
+        command = ["read_slang"] + options + [str(source) for source in sources]
+        return [" ".join(command + [f"--top {top}" for top in tops])]
+
+    # Yosys' own reader is used here, because read_slang drives the static variable of a
+    # function called from two processes from both and resolves the conflict to a constant.
+    # The wrappers are emptied only after their parameters are set, so their ports keep their widths.
+    read = " ".join(["read_verilog", "-defer"] + options + [str(source) for source in sources])
+    script = []
+    for index, top in enumerate(tops):
+        script += ["design -reset", read]
+        if params:
+            script.append(" ".join(["chparam"] + [f"-set {name} {value}" for name, value in params] + [top]))
+        script += [f"hierarchy -top {top}", f"rename -top {top}", "blackbox *chv_ram_*", "proc", "flatten",
+                   "expose -evert -sep __ t:*chv_ram_*", f"hierarchy -top {top}", f"design -save unit_{index}"]
+    script.append("design -reset")
+    script += [f"design -copy-from unit_{index} {top}" for index, top in enumerate(tops)]
+    return script
+
+
+def ports_of(module, defines, sources, work, cut, params=()):
+    script = "; ".join(read_units(defines, sources, [module], cut, params))
+    script += f"; hierarchy -top {module}; write_json -compat-int {work}/ports.json"
     result = subprocess.run(["yosys", "-q", "-p", script], capture_output=True, text=True)
     if result.returncode != 0:
         sys.exit(f"reading {module} failed:\n{result.stderr}")
@@ -44,9 +64,19 @@ def ports_of(module, defines, sources, work):
     return [(name, port["direction"], len(port["bits"])) for name, port in ports.items()]
 
 
-def generic_miter(module, ports, when, consumer):
-    inputs = [(name, width) for name, direction, width in ports if direction == "input" and name != "clk"]
-    outputs = [(name, width) for name, direction, width in ports if direction == "output"]
+def escaped(name):
+    return name if re.fullmatch(r"[A-Za-z_][A-Za-z0-9_$]*", name) else f"\\{name} "
+
+
+def generic_miter(module, ports, when, consumer, cut):
+    inputs = [(name, width) for name, direction, width in ports
+              if direction == "input" and name != "clk" and name not in cut]
+    outputs = [(name, width) for name, direction, width in ports if direction == "output" and name not in cut]
+
+    # the read data of a cut memory is shared and its inputs must agree
+    cut_reads = [(name, width) for name, direction, width in ports if direction == "input" and name in cut]
+    cut_writes = [(name, width) for name, direction, width in ports if direction == "output" and name in cut]
+    cut_wire = {name: f"cut_{index}" for index, (name, _) in enumerate(cut_reads + cut_writes)}
     if "rst_n" not in [name for name, _ in inputs]:
         sys.exit(f"{module} has no rst_n input")
 
@@ -54,13 +84,17 @@ def generic_miter(module, ports, when, consumer):
     declarations = ["    input logic clk"]
     declarations += [f"    input logic [{width - 1}:0] {name}" for name, width in inputs]
     declarations += [f"    input logic [{dict(inputs)[name] - 1}:0] other_{name}" for name in consumer]
+    declarations += [f"    input logic [{width - 1}:0] {cut_wire[name]}" for name, width in cut_reads]
     lines.append(",\n".join(declarations))
     lines.append(");")
     lines.append("")
 
     # an input that may differ between the sides except where its condition holds
+    # A multiplexer stands in for an assumption, because the prover folds constraints
+    # into the logic before it matches registers, and the matching then fails.
     for name, condition in consumer.items():
-        lines.append(f"  always_comb if ({condition}) assume (other_{name} == {name});")
+        width = dict(inputs)[name]
+        lines.append(f"  wire [{width - 1}:0] mutant_in_{name} = ({condition}) ? {name} : other_{name};")
     if consumer:
         lines.append("")
 
@@ -71,8 +105,8 @@ def generic_miter(module, ports, when, consumer):
     lines.append("")
 
     for side in ("gold", "mutant"):
-        for name, width in outputs:
-            lines.append(f"  wire [{width - 1}:0] {side}_{name};")
+        for name, width in outputs + cut_writes:
+            lines.append(f"  wire [{width - 1}:0] {side}_{cut_wire.get(name, name)};")
     lines.append("")
 
     twin = module if consumer else f"{module}_mutant"
@@ -83,8 +117,12 @@ def generic_miter(module, ports, when, consumer):
                 continue
             if port == "rst_n":
                 connections.append("      .rst_n(shared_rst_n)")
+            elif port in cut_wire and direction == "input":
+                connections.append(f"      .{escaped(port)}({cut_wire[port]})")
+            elif port in cut_wire:
+                connections.append(f"      .{escaped(port)}({side}_{cut_wire[port]})")
             elif direction == "input" and side == "mutant" and port in consumer:
-                connections.append(f"      .{port}(other_{port})")
+                connections.append(f"      .{port}(mutant_in_{port})")
             elif direction == "input":
                 connections.append(f"      .{port}({port})")
             else:
@@ -95,6 +133,9 @@ def generic_miter(module, ports, when, consumer):
         lines.append("")
 
     lines.append("  always_comb begin")
+    for name, _ in cut_writes:
+        wire = cut_wire[name]
+        lines.append(f"    assert (gold_{wire} == mutant_{wire});")
     lines.append("    if (reset_done) begin")
     for name, _ in outputs:
         check = f"assert (gold_{name} == mutant_{name});"
@@ -114,12 +155,19 @@ def main():
     parser.add_argument("--build", default="small")
     parser.add_argument("--module", help="module to compare, by default the one of the row's file")
     parser.add_argument("--depth", type=int, default=20)
+    parser.add_argument("--cut-memories", action="store_true",
+                        help="replace the RAM wrappers by shared read data and compare their inputs")
+    parser.add_argument("--param", action="append", default=[], metavar="NAME=VALUE",
+                        help="parameter of the compared unit, with --cut-memories only")
     parser.add_argument("--when", action="append", default=[], metavar="OUTPUT=EXPR",
                         help="compare OUTPUT only where EXPR holds")
     parser.add_argument("--consumer", action="append", default=[], metavar="INPUT=EXPR",
                         help="compare two faultless copies whose INPUT agrees only where EXPR holds")
     args = parser.parse_args()
 
+    params = [tuple(item.split("=", 1)) for item in args.param]
+    if params and not args.cut_memories:
+        sys.exit("--param needs --cut-memories")
     row = table_row(args.mutant)
     faulty = Path(row["file"]).name
     module = args.module or Path(faulty).stem
@@ -152,14 +200,27 @@ def main():
         miter = args.work / "mutant_miter.sv"
         when = dict(item.split("=", 1) for item in args.when)
         consumer = dict(item.split("=", 1) for item in args.consumer)
-        ports = ports_of(module, defines, sources, args.work)
-        miter.write_text(generic_miter(module, ports, when, consumer))
+        ports = ports_of(module, defines, sources, args.work, args.cut_memories, params)
+        cut = set()
+        if args.cut_memories:
+            plain = ports_of(module, defines, sources, args.work, False)
+            cut = {name for name, _, _ in ports} - {name for name, _, _ in plain}
+        miter.write_text(generic_miter(module, ports, when, consumer, cut))
 
-    read = ["read_slang", "-I", str(ROOT / "rtl")] + [f"-D {define}" for define in defines]
-    read += [str(source) for source in sources] + [str(twin)] + [str(path) for path in extra]
-    read += [str(miter), "--top", "mutant_miter"]
+    if args.cut_memories:
+        if harness.exists():
+            sys.exit(f"{harness} and --cut-memories do not go together")
+        tops = [module] if consumer else [module, f"{module}_mutant"]
+        units = sources + [twin] + extra
+        read = "\n".join(read_units(defines, units, tops, True, params) + [f"read_verilog -sv -formal {miter}"])
+    else:
+        read = ["read_slang", "-I", str(ROOT / "rtl")] + [f"-D {define}" for define in defines]
+        read += [str(source) for source in sources] + [str(twin)] + [str(path) for path in extra]
+        read = " ".join(read + [str(miter), "--top", "mutant_miter"])
 
     # registers without a reset start at zero in both copies, one shared power-up state
+    # out-of-range selects of the cut units read a free value of their own in each copy
+    undefined = "techmap t:$shiftx\nsetundef -anyseq\n" if args.cut_memories else ""
     sby = f"""[tasks]
 pdr
 prove
@@ -179,12 +240,12 @@ prove: smtbmc yices
 bmc: smtbmc yices
 
 [script]
-{" ".join(read)}
+{read}
 prep -top mutant_miter
 memory_map
 opt_clean
 setundef -zero -init
-"""
+{undefined}"""
     (args.work / "mutant.sby").write_text(sby)
     print(args.work / "mutant.sby")
 
