@@ -38,7 +38,7 @@ test:
 	$(PYTHON) dv/run_tests.py $(TEST_ARGS)
 
 mutants:
-	$(call check_tools,$(SIM_TOOLS))
+	$(call check_tools,$(SIM_TOOLS) sby yosys yosys-abc)
 	dv/mutants/run.sh $(MUTANTS)
 
 coverage: SIM_COMPILE = $(COV_COMPILE)

@@ -136,6 +136,18 @@ run_mutant() {
   simulate "$out/$id" "$(field "$(row_of "$id")" 10)" "$out/$id/rtl" >"$out/$id/result"
 }
 
+# a row shown equivalent keeps that status only while its proof still passes
+run_proof() {
+  local id=$1 log
+  mkdir -p "$out/proofs"
+  log="$out/proofs/$id.log"
+  if MUTANT_DIR=$out "$root/dv/mutants/prove.sh" "$id" >"$log" 2>&1; then
+    printf 'equivalent\t%s\n' "$(tr '\n' ' ' <"$log" | sed 's/ (see [^)]*)//g')" >"$out/proofs/$id.result"
+  else
+    printf 'error\tproof failed: %s\n' "$(tr '\n' ' ' <"$log")" >"$out/proofs/$id.result"
+  fi
+}
+
 case "${1:-}" in
   --baseline)
     run_baseline "$2"
@@ -143,6 +155,10 @@ case "${1:-}" in
     ;;
   --mutant)
     run_mutant "$2"
+    exit 0
+    ;;
+  --proof)
+    run_proof "$2"
     exit 0
     ;;
   --copy)
@@ -170,11 +186,13 @@ for id in "${ids[@]}"; do
   fi
 done
 
-# rows shown equivalent or waived are listed and not run
+# rows shown equivalent are proved again, waived rows are listed and not run
 runnable=()
+proved=()
 for id in "${ids[@]}"; do
   case "$(field "$(row_of "$id")" 11)" in
-    waived* | equivalent*) ;;
+    waived*) ;;
+    equivalent*) proved+=("$id") ;;
     *) runnable+=("$id") ;;
   esac
 done
@@ -186,10 +204,11 @@ if [ "$waived" -gt 2 ]; then
   exit 2
 fi
 
-# baselines and mutants share the job slots
+# proofs, baselines and mutants share the job slots
 mkdir -p "$out"
 start=$(date +%s)
 {
+  for id in "${proved[@]}"; do printf -- '--proof\0%s\0' "$id"; done
   for test in "${tests[@]}"; do printf -- '--baseline\0%s\0' "$test"; done
   for id in "${runnable[@]}"; do printf -- '--mutant\0%s\0' "$id"; done
 } | xargs -0 -r -n 2 -P "$jobs" "$script"
@@ -218,9 +237,15 @@ for id in "${ids[@]}"; do
   status=$(field "$row" 11)
   case "$status" in
     equivalent*)
-      result=equivalent
-      evidence=${status#equivalent: }
-      equivalent=$((equivalent + 1))
+      result=$(cut -f 1 "$out/proofs/$id.result" 2>/dev/null || echo error)
+      evidence=$(cut -f 2- "$out/proofs/$id.result" 2>/dev/null)
+      if [ "$result" = equivalent ]; then
+        equivalent=$((equivalent + 1))
+      else
+        [ -n "$evidence" ] || evidence="the proof gave no result"
+        other=$((other + 1))
+        failing=$((failing + 1))
+      fi
       ;;
     waived*)
       result=waived
