@@ -865,8 +865,11 @@ error        the run failed with no check firing
 unjudged     the test fails on the unchanged copy as well
 ===========  ===========================================================
 
-Only ``killed`` is a kill. A row whose status is ``equivalent`` or
-``waived`` is listed with its reason and not run. A row that is listed in
+Only ``killed`` is a kill. A row whose status is ``waived`` is listed with
+its reason and not run. A row whose status is ``equivalent`` is proved again
+with ``dv/mutants/prove.sh`` in one of the same slots, and it counts as
+failing when the proof does not pass, so a change of the RTL cannot leave a
+stale proof behind. A row that is listed in
 ``dv/tests/known_issues.txt`` as ``<id> mutant <reason>`` is run, and when
 it is not killed it is reported as ``KNOWN`` and does not fail the target.
 The target prints one line per row, a ``N killed, N survived`` line and a
@@ -892,9 +895,30 @@ A fault in a reset value changes an output of its unit, so such a row is
 proved in steps, listed in ``dv/mutants/proofs/steps.tsv``. One step
 compares the output only while it is valid (``--when``). The other takes
 the unit that reads the output, in two faultless copies whose inputs
-differ only while it is not valid (``--consumer``). A row that needs
-assumptions on its environment has its own harness in
-``dv/mutants/proofs/<id>.sv``.
+differ only while it is not valid (``--consumer``). The faultless copy's
+input feeds the other copy where the condition holds and a free input
+feeds it elsewhere. This is a multiplexer and not an assumption, because
+the prover folds assumptions into the logic before it matches registers,
+and the matching then fails. A row that needs assumptions on its
+environment has its own harness in ``dv/mutants/proofs/<id>.sv``.
+
+A unit with large memories is compared with them cut (``--cut-memories``).
+The RAM wrappers are removed, the read data of each becomes one free input
+shared by both units, and the wrapper's enable, write enable, address,
+write data and mask are asserted equal in every cycle from the first.
+Memories whose inputs have always agreed hold the same contents and give
+the same read data, so the cut covers the real memories, from any power-up
+contents that both units share. In this mode the RTL is read by Yosys' own
+Verilog reader, because ``read_slang`` gives the static input variable of a
+function called from two processes (``lowest_slot`` in
+``chv_code_check``) two drivers and ties it to a constant. Out-of-range
+part selects read a free value, a separate one in each unit. A unit that is
+still too large is compared with smaller array parameters (``--param``),
+which keep every line of its logic.
+
+Every proof below ends in ``abc scorr``, whose one-step induction matches
+every register of the faultless unit with its twin, after which ``pdr``
+closes at frame 1. Wall-clock times were taken on a loaded machine.
 
 =====  ======================================================================
 Row    Proof
@@ -902,14 +926,26 @@ Row    Proof
 m23    ``chv_synd_intake`` miter of every output, passed
 m15    ``chv_osc`` miter of every output, passed
 m25    ``chv_synd_parity`` with ``sum_exact`` compared under ``sum_valid``,
-       passed. The ``chv_bt`` step runs out of memory while its AIG is built
-m01    ``chv_synd_format`` consumer of ``res_sweeps`` under ``res_valid``,
-       passed. The ``chv_bt`` step runs out of memory while its AIG is built
+       passed, and ``chv_bt`` consumer of ``sum_exact`` under ``sum_valid``
+       with the snapshot memory cut, passed in 45 s
+m01    ``chv_bt`` with ``res_sweeps`` compared under ``res_valid`` and the
+       snapshot memory cut, passed in 95 s, and ``chv_synd_format``
+       consumer of ``res_sweeps`` under ``res_valid``, passed in 5 s
+m09    ``chv_code`` miter of every output with its four memories cut, at
+       ``N_MAX`` 64, ``M_MAX`` 32, ``E_MAX`` 256 and ``W_MAX`` 16, passed in
+       176 s. At the small build's sizes it did not finish in 1,200 s,
+       still building its model
 m07    the ``chv_code`` miter was stopped at 6 GB while its AIG was built,
-       so m09 has no proof either
+       before memories were cut
 m30    ``chv_vnu_bank`` harness, passed under two assumptions that are not
        proved of ``chv_vnu``: a row is never loaded in the cycle of a visit,
        and a row is visited with its first flag before any other visit
 =====  ======================================================================
+
+Each cut proof was checked against a fault that must show. Comparing
+``res_sweeps`` of m01 at all times fails at step 1, inverting the snapshot
+write data in the faulty copy fails on the cut write data, a consumer copy
+of ``chv_bt`` whose ``sum_exact`` may differ at all times fails, and the
+``chv_code`` miter of the killed row m08 fails.
 
 A unit's rows join CI in the same change in which its own tests first pass.
