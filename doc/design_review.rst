@@ -217,3 +217,81 @@ plan, and the findings X2 to X5 were fixed in it before the RTL was written.
        with deep pops), the cycle bound on every job, restore windows
        checked against IC
 
+
+Review of the implemented revision
+----------------------------------
+
+The RTL, specification and testbench of the revision were reviewed, after
+they were written, by a reviewer who had no part in them. The reviewer read
+``chv_bt``, ``chv_bt_decide``, ``chv_bt_snap``, ``chv_synd`` and the
+sections of ``interface.rst`` named above, and worked the cases below by
+hand. F1 and F2 were defects of the RTL or its constants. A1 to A4 were gaps
+or ambiguities of the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 8 32 23
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - A phase whose last rows need up to three extra drain cycles (e of
+       ``interface.rst``, Cycle bound) ends later than the constant of the
+       final drain allowed, so RC was one cycle short and the pass summary
+       could come after the last row that the bound counted.
+     - medium
+     - ``CHV_FINAL_FIXED`` and RC gained the missing cycle, with e up to 3
+       stated in the specification. An assertion checks that every summary
+       follows the last row issued within the stated drain.
+     - ``summary_after_last_row`` in ``chv_bt_sva`` and ``chv_synd_sva``,
+       cycle bound of every job in ``exact_x2`` (one-row tables) and
+       ``exact_x5``
+   * - F2
+     - A candidate list formed for a sweep that a job start or a pop made
+       stale could still be saved at the next level, because its keep mark
+       outlived the sweep.
+     - high
+     - Keep marks are cleared when their sweep is dropped, and a list is
+       saved only in the step that owes it.
+     - ``stale_list_never_saved``, ``saves_in_step`` and ``saves_bounded``
+       in ``chv_bt_sva``, ``exact_x4``, ``exact_x5``
+   * - A1
+     - The abort rule said that an abort returns "the best hard decision",
+       which could be read as the best of the sweeps issued so far,
+       including sweeps not yet decided.
+     - low
+     - The specification names the best decided hard decision of the job,
+       and no correction with best U zero when no sweep was decided.
+     - ``exact_x3``
+   * - A2
+     - The result header cannot tell an abort at the boundary of the last
+       sweep from an abort during the pass, because both decide the same
+       sweeps.
+     - low
+     - The specification states that both readings are valid. The
+       scoreboard accepts either, and a test requires the pass reading at
+       least once so that the pass path is taken.
+     - ``exact_x3`` (seed 2 steps the abort across the last sweeps and the
+       pass)
+   * - A3
+     - An abort write in the cycle of the pass summary, or of the search's
+       end that would end the job without success, had no stated outcome.
+     - low
+     - A row of Requests that meet: the job ends aborted with the
+       correction, best U, iterations, trials and sweeps of its invalid
+       result.
+     - ``exact_x3``
+   * - A4
+     - The restore window and the abort cut-off were stated without the
+       cycle they count from, so the testbench and the RTL could differ by
+       one cycle.
+     - low
+     - The abort cut-off is the launch cycle of the next row, the pass
+       summary comes 10 + p cycles after the pass's last issue, and the
+       restore window counts the cycles strictly between the phase's last
+       issue and the trial's first.
+     - restore window check of ``chv_restore_mon`` against IC on every
+       restore, ``restore_window_within_ic`` in ``chv_bt_sva``
