@@ -289,9 +289,10 @@ or ambiguities of the specification.
        cycle they count from, so the testbench and the RTL could differ by
        one cycle.
      - low
-     - The abort cut-off is the launch cycle of the next row, the pass
-       summary comes 10 + p cycles after the pass's last issue, and the
-       restore window counts the cycles strictly between the phase's last
-       issue and the trial's first.
+     - The abort cut-off is the next trial's launch cycle, 10 + p cycles
+       after the pass summary and one cycle before its first row is issued.
+       The testbench charges a restore window with the cycles strictly
+       between the issue of the phase's last row and that of the trial's
+       first row, as the cycle bound does.
      - restore window check of ``chv_restore_mon`` against IC on every
        restore, ``restore_window_within_ic`` in ``chv_bt_sva``
