@@ -274,8 +274,8 @@ or ambiguities of the specification.
      - The specification states that both readings are valid. The
        scoreboard accepts either, and a test requires the pass reading at
        least once so that the pass path is taken.
-     - ``exact_x3`` (seed 2 steps the abort across the last sweeps and the
-       pass)
+     - ``exact_x3`` (aborts stepped across the last sweeps and the pass,
+       at least one ending with the pass's decision)
    * - A3
      - An abort write in the cycle of the pass summary, or of the search's
        end that would end the job without success, had no stated outcome.
