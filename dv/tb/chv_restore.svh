@@ -1,6 +1,7 @@
 localparam int SNAP_CS_W = LANES + (LANES / 4) * (2 * `CHV_MAG_W + `CHV_POS_W);
 localparam int SNAP_POST_W = LANES * `CHV_POST_W;
 localparam int LANE_MSG_W = LANES * `CHV_MSG_W;
+localparam int LANE_Q_W = LANES * `CHV_Q_W;
 
 // one sweep or parity-only pass as the design ran it, rows by index
 class chv_pass_trace;
@@ -19,7 +20,7 @@ class chv_pass_trace;
   bit [SNAP_CS_W-1:0] snap_cs[int];
   bit [SNAP_POST_W-1:0] snap_post[int];
   bit [LANE_MSG_W-1:0] r_old[int];
-  bit [LANE_MSG_W-1:0] msg[int];
+  logic [LANE_Q_W-1:0] q[int];
   bit [LANE_MSG_W-1:0] r_new[int];
   bit [LANES-1:0] hd_new[int];
 endclass
@@ -38,8 +39,11 @@ class chv_restore_check;
   static bit attached;
 
   static int trials;
+  static int restores_seen;
   static int restores;
   static int rows;
+  static int q_lanes;
+  static int forced_lanes;
   static int windows;
   static real worst_window;
 
@@ -64,6 +68,7 @@ class chv_restore_check;
                                bit [LANE_MSG_W-1:0] r_old, bit [SNAP_CS_W-1:0] snap_cs,
                                bit [SNAP_POST_W-1:0] snap_post, int force_var, int force_prior);
     chv_pass_trace trace;
+    if (restore && row == 0) restores_seen++;
     if (current == null) return -1;
     if (row == 0 || current.passes.size() == 0) begin
       bit after_pass = current.passes.size() != 0 && current.passes[$].parity;
@@ -95,9 +100,9 @@ class chv_restore_check;
     return current.passes.size() - 1;
   endfunction
 
-  static function void row_scanned(int index, int row, bit [LANE_MSG_W-1:0] msg);
+  static function void row_scanned(int index, int row, logic [LANE_Q_W-1:0] q);
     if (current == null || index < 0 || index >= current.passes.size()) return;
-    if (current.passes[index].traced) current.passes[index].msg[row] = msg;
+    if (current.passes[index].traced) current.passes[index].q[row] = q;
   endfunction
 
   static function void row_written(int index, int row, bit [SNAP_CS_W-1:0] cs, bit [SNAP_POST_W-1:0] post,
@@ -119,6 +124,10 @@ class chv_restore_check;
 
   static function int lane_message(bit [LANE_MSG_W-1:0] bus, int lane);
     return int'($signed(bus[lane*`CHV_MSG_W+:`CHV_MSG_W]));
+  endfunction
+
+  static function logic [`CHV_Q_W-1:0] lane_q_bits(logic [LANE_Q_W-1:0] bus, int lane);
+    return bus[lane*`CHV_Q_W+:`CHV_Q_W];
   endfunction
 
   static function bit [2*`CHV_MAG_W+`CHV_POS_W-1:0] descriptor(bit [SNAP_CS_W-1:0] cs, int d);
@@ -243,11 +252,12 @@ class chv_restore_check;
           force_row = r;
           force_lane = lane;
         end
+    if (force_row < 0) chv_log::error($sformatf("%s: variable %0d has no first occurrence in the table", name, variable));
 
     for (int r = 0; r < code.w; r++) begin
       string difference;
       int r_old[LANES];
-      if (!capture.read_cs.exists(r) || !trial.read_cs.exists(r) || !trial.r_old.exists(r) || !trial.msg.exists(r) ||
+      if (!capture.read_cs.exists(r) || !trial.read_cs.exists(r) || !trial.r_old.exists(r) || !trial.q.exists(r) ||
           !trial.hd_new.exists(r) || (trial.restore && !trial.snap_cs.exists(r))) begin
         chv_log::error($sformatf("%s: row %0d of the capture or of the first sweep was not seen", name, r));
         return;
@@ -271,29 +281,37 @@ class chv_restore_check;
         chv_log::error($sformatf("%s: row %0d as sweep %0d read it differs from the capture in sweep %0d, %s", name,
                                  r, trial.sweep, capture.sweep, difference));
 
-      // messages from the base state, forced at the candidate's first occurrence
+      // Q from the base state, forced at the candidate's first occurrence
       decode_r_old(code, r, capture.read_cs[r], r_old);
       for (int lane = 0; lane < code.row_active[r]; lane++) begin
         int expected;
         int base_post;
+        bit forced;
+        logic [`CHV_Q_W-1:0] q;
         bit hd_new;
         if (lane_message(trial.r_old[r], lane) != r_old[lane])
           chv_log::error($sformatf("%s: row %0d lane %0d R_old %0d, expected %0d from the base", name, r, lane,
                                    lane_message(trial.r_old[r], lane), r_old[lane]));
         if (!code.first_occ[r * LANES + lane]) continue;
+        forced = r == force_row && lane == force_lane;
         base_post = lane_post(capture.read_post[r], lane);
-        if (r == force_row && lane == force_lane)
-          base_post = chv_sat8(base_post + (base_post < 0 ? `CHV_MSG_MAX : -`CHV_MSG_MAX) - prior[variable]);
-        expected = chv_sat6(base_post - r_old[lane]);
-        if (lane_message(trial.msg[r], lane) != expected)
-          chv_log::error($sformatf("%s: row %0d lane %0d%s message %0d, expected %0d", name, r, lane,
-                                   (r == force_row && lane == force_lane) ? " (forced)" : "",
-                                   lane_message(trial.msg[r], lane), expected));
-        hd_new = chv_sat8(base_post - r_old[lane] + lane_message(trial.r_new[r], lane)) < 0;
+        if (forced) base_post = chv_sat8(base_post + (base_post < 0 ? `CHV_MSG_MAX : -`CHV_MSG_MAX) - prior[variable]);
+
+        // Q is not saturated, so it is compared at full width
+        expected = base_post - r_old[lane];
+        q = lane_q_bits(trial.q[r], lane);
+        q_lanes++;
+        if (forced) forced_lanes++;
+        if ($isunknown(q))
+          chv_log::error($sformatf("%s: row %0d lane %0d%s Q is unknown (%b), expected %0d", name, r, lane,
+                                   forced ? " (forced)" : "", q, expected));
+        else if (q != `CHV_Q_W'(expected))
+          chv_log::error($sformatf("%s: row %0d lane %0d%s Q %0d, expected %0d", name, r, lane,
+                                   forced ? " (forced)" : "", int'($signed(q)), expected));
+        hd_new = chv_sat8(expected + lane_message(trial.r_new[r], lane)) < 0;
         if (trial.hd_new[r][lane] != hd_new)
           chv_log::error($sformatf("%s: row %0d lane %0d%s hard decision after the update %0d, expected %0d", name, r,
-                                   lane, (r == force_row && lane == force_lane) ? " (forced)" : "",
-                                   trial.hd_new[r][lane], hd_new));
+                                   lane, forced ? " (forced)" : "", trial.hd_new[r][lane], hd_new));
       end
     end
     if (trial.restore) restores++;
@@ -320,7 +338,9 @@ class chv_restore_check;
       chv_log::error("the restore monitor is not bound");
       return;
     end
-    $display("restore checks: %0d trials, %0d restores, %0d rows, %0d windows, worst window %0.3f of IC", trials,
-             restores, rows, windows, worst_window);
+    $display("restore checks: %0d trials, %0d restores run, %0d restores and %0d rows compared, %0d Q lanes (%0d forced), %0d windows, worst window %0.3f of IC",
+             trials, restores_seen, restores, rows, q_lanes, forced_lanes, windows, worst_window);
+    if (restores_seen != 0 && rows == 0)
+      chv_log::error($sformatf("the design ran %0d restores, but the restore check compared no row", restores_seen));
   endfunction
 endclass
