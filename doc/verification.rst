@@ -169,11 +169,14 @@ Restore check
 signals of the microarchitecture document. Every row that leaves RD opens or
 extends the trace of its sweep or parity-only pass, with its issue cycle,
 ``rd_restore``, ``rd_force_en``, ``force_var``, ``force_prior``,
-``rd_snap_cs``, ``rd_snap_post`` and ``rd_r_old``. The same row's ``sc_msg``
-is taken when SC advances, and ``wb_cs_old`` and ``wb_post_old`` when WB
-advances. The monitor follows a row from RD to WB by the advance enables and
-reports an error when ``wb_row`` disagrees. A trace is kept per job and
-taken by the scoreboard with the job's result packet.
+``rd_snap_cs``, ``rd_snap_post`` and ``rd_r_old``. The same row's ``sc_q``
+is taken when SC advances, ``wb_cs_old``, ``wb_post_old`` and ``wb_r_new``
+when WB advances, and ``pa_hd_new`` in PA. The monitor follows a row from RD
+to WB by the advance enables and reports an error when ``wb_row`` disagrees.
+A trace is kept per job and taken by the scoreboard with the job's result
+packet. The monitor file sets the default net type to none, so a bind to a
+signal that ``chv_top`` no longer has fails to compile instead of reading an
+undriven implicit net.
 
 The model records, for every trial it starts, the level's base sweep (the
 best plain-BP sweep for level 0, the pushing trial's best sweep for a pushed
@@ -190,17 +193,29 @@ design reads, which is the data that a capture stores. For trial t the scoreboar
 * the data that the trial's first sweep carried to WB equal to the capture,
 * the capture equal to the model's base state (check state and posteriors),
 * ``force_var`` equal to the model's candidate and ``force_prior`` equal to
-  its prior,
+  its prior, and the candidate present as a first occurrence in the table,
 * ``rd_r_old`` of every active lane decoded from the captured check state,
-  and ``sc_msg`` of every first-occurrence lane equal to
-  ``sat6(P - R_old)``, where P is the captured posterior and, at the
-  candidate's first occurrence, ``sat8(P + f - p)`` with ``f = +31`` when P
-  is negative and -31 otherwise,
+* ``sc_q`` of every first-occurrence lane equal to ``P - R_old`` in all 9
+  bits, where P is the captured posterior and, at the candidate's first
+  occurrence, ``sat8(P + f - p)`` with ``f = +31`` when P is negative and
+  -31 otherwise,
+* ``pa_hd_new`` of every first-occurrence lane equal to the sign of
+  ``sat8(Q + R_new)``, with Q as above and the design's ``wb_r_new``,
 * the restore window against IC.
 
 Lanes other than the forced one are thus compared bit for bit with the
-uninterrupted run. A trial whose first sweep is cut short by an abort is
-compared only when the model also started it.
+uninterrupted run, and the forced lane is compared with the forcing rule at
+the full width of Q. An unknown bit of ``sc_q`` in a compared lane is an
+error. A trial whose first sweep is cut short by an abort is compared only
+when the model also started it.
+
+The check counts what it compared and prints the counts at the end of every
+test, for example (``search_r2``, seed 1, small build)::
+
+  restore checks: 7 trials, 7 restores run, 7 restores and 14 rows compared, 19 Q lanes (7 forced), 7 windows, worst window 0.929 of IC
+
+A restore is counted as run when row 0 leaves RD with ``rd_restore`` high.
+A test in which the design ran a restore but no row was compared fails.
 
 ``dv/mutants/restore_faults.sh`` shows that the check fails on a faulty
 design. It runs the search tests of the small build on copies of ``rtl/`` in
@@ -208,8 +223,34 @@ which ``chv_bt_snap`` uses a memory model of the script instead of
 ``chv_ram_1p``. The clean copy must pass. Three copies flip one bit of slot
 0, row 0: the R sign of lane 0 as it is written (``capture_sign``), the
 posterior of lane 0 as it is written (``capture_post``) and the R sign of
-lane 0 as it is read (``restore_sign``). Each must fail with restore check
-errors. The script is not part of ``make test``.
+lane 0 as it is read (``restore_sign``). In a fourth copy (``forced_post``)
+the copy's ``chv_top.v`` gives ``chv_vnu`` the candidate's prior one step off
+in the rows where the forced Q is beyond 33 in magnitude. The forced
+posterior then moves one step toward zero, while the captured posterior, the
+saturated 6-bit message and the sign of the update stay as they were. Each
+faulty copy must fail with restore check errors. The script is not part of
+``make test``.
+
+The script was run on commit 368172f with its default tests, ``search_r2``
+and ``search_random`` (six runs of the small build):
+
+================  ===========  ======================  ====================
+Copy              Failed runs  Runs with restore       Forced-lane Q errors
+                               check errors
+================  ===========  ======================  ====================
+``clean``         0            0                       0
+``capture_sign``  6            6                       5
+``capture_post``  6            6                       6
+``restore_sign``  6            6                       5
+``forced_post``   6            6                       28
+================  ===========  ======================  ====================
+
+The 28 forced-lane Q errors were the only errors of the ``forced_post``
+runs, so this fault was seen neither in the result fields nor by the other
+restore comparisons. The rule on compared rows was tried once on a copy of
+the testbench whose scoreboard never called the restore check. Both
+``search_r2`` runs, with 7 and 10 restores, then failed with the error that
+no row was compared.
 
 The submit cycle is the cycle in which the later of the address and data
 handshakes of the ``JOB_SUBMIT`` write took place. The cycle bound uses the
