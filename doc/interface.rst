@@ -250,6 +250,15 @@ Bytes                                  Contents
 All fields are little endian. Descriptor bits not named are ignored. The
 table occupies bytes ``0x00000`` to ``W_MAX * 4 * LANES - 1``.
 
+The host may number variables freely below N, because the block ties a
+variable to nothing but its index: its bank, its prior byte and its
+correction bit. A host packer therefore picks the numbering that lets each
+row fill distinct banks, as a map from the code's own variables to indices
+below N. It writes the prior of each variable at its mapped index, and it
+reads the correction of each variable from the bit at its mapped index.
+Indices that no variable maps to appear in no slot, so they keep their prior
+and their correction bits are ignored.
+
 Check pass
 ~~~~~~~~~~
 

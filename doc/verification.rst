@@ -240,6 +240,14 @@ the jobs of each file. ``cases_plain`` writes
 The status is the header code in decimal and the correction is given as
 ``ceil(N/64)`` words of 16 hex digits, word w bit b being variable 64w+b.
 
+A case holds ``table_l64.txt`` and ``table_l16.txt``. Where both builds
+share one variable numbering, one ``logicals.txt`` and one
+``jobs_<label>.txt`` per rate serve both. Where the packer numbers the
+builds apart (bb72_r3), each build has its own ``logicals_l<lanes>.txt``
+and ``jobs_<label>_l<lanes>.txt``, with the same syndromes and the errors
+mapped to its numbering. The testbench and the rate scripts take the
+build's own files where they exist.
+
 Directed tests
 ~~~~~~~~~~~~~~
 
@@ -596,8 +604,8 @@ maximum iterations     from the jobs file
 normalization          from the jobs file
 =====================  ====================================================
 
-``dv/py/search_rate.py`` reads the table, the jobs file, ``logicals.txt``
-beside it and both results files. A job fails plain BP when the correction
+``dv/py/search_rate.py`` reads the table, the jobs file, the logicals of
+the table's build beside it and both results files. A job fails plain BP when the correction
 of its search-off result does not satisfy H e = s. A job counts as a logical
 failure when its correction does not satisfy the syndrome or when the
 residual error has odd overlap with one of the logicals, as in

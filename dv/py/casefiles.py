@@ -1,4 +1,5 @@
 import math
+import os
 
 import numpy as np
 
@@ -89,6 +90,13 @@ def write_logicals(path, header, num_vars, logical_sets):
         lines.append(" ".join(str(x) for x in [len(cols)] + list(cols)))
     with open(path, "w") as out:
         out.write("\n".join(lines) + "\n")
+
+
+def logicals_path(folder, table_path):
+    """The logicals of the table's own build where the case numbers each build apart, else the shared ones."""
+    stem = os.path.splitext(os.path.basename(table_path))[0]
+    own = os.path.join(folder, "logicals" + stem[len("table"):] + ".txt")
+    return own if os.path.exists(own) else os.path.join(folder, "logicals.txt")
 
 
 def read_logicals(path):

@@ -306,12 +306,245 @@ def sub_rows(group, row):
     return [[c] for coset in row for c in group.coset_checks[coset]]
 
 
+class BuildPacking:
+    """Variable numbering and rows of one lane count, for a window packed for each build apart."""
+
+    def __init__(self, hw_index, row_list, num_vars, lanes):
+        self.hw_index = hw_index
+        self.row_list = row_list
+        self.num_vars = num_vars
+        self.lanes = lanes
+
+    def rows(self, lanes):
+        if lanes != self.lanes:
+            raise ValueError(f"packed for {self.lanes} lanes, not {lanes}")
+        return self.row_list
+
+
+class RowAnnealer:
+    """Simulated annealing over check places and variable banks at once.
+
+    Each of the rows has a fixed number of places for checks. The cost
+    counts repeated banks in every row and adds, for every two rows that
+    follow each other in the cyclic order, the product of their counts of
+    each variable. A table is valid once no row repeats a bank, and every
+    pair of neighbours that still shares a variable costs a stall.
+    """
+
+    def __init__(self, checks, num_vars, rows, places, lanes, capacity, rng, conflict=3):
+        self.conflict = conflict
+        self.checks = checks
+        self.num_vars = num_vars
+        self.rows = rows
+        self.places = places
+        self.lanes = lanes
+        self.capacity = capacity
+        self.rng = rng
+        spots = list(range(rows * places))
+        if len(spots) < len(checks):
+            raise ValueError(f"{len(checks)} checks do not fit {rows} rows")
+        rng.shuffle(spots)
+        self.place = spots[:len(checks)]
+        self.check_at = [-1] * len(spots)
+        for c, place in enumerate(self.place):
+            self.check_at[place] = c
+        banks = [b for b in range(lanes) for _ in range(capacity)]
+        if len(banks) < num_vars:
+            raise ValueError(f"{num_vars} variables do not fit {capacity} a bank")
+        rng.shuffle(banks)
+        self.bank = banks[:num_vars]
+        self.used = [self.bank.count(b) for b in range(lanes)]
+        self.var_checks = [[] for _ in range(num_vars)]
+        for c, cols in enumerate(checks):
+            for v in cols:
+                self.var_checks[v].append(c)
+        self.row_banks = [[0] * lanes for _ in range(rows)]
+        self.row_vars = [[0] * num_vars for _ in range(rows)]
+        self.cost = sum(self.enter(c, place) for c, place in enumerate(self.place))
+
+    def enter(self, c, place):
+        row = place // self.places
+        banks, own = self.row_banks[row], self.row_vars[row]
+        after, before = self.row_vars[(row + 1) % self.rows], self.row_vars[row - 1]
+        added = 0
+        for v in self.checks[c]:
+            b = self.bank[v]
+            added += self.conflict * (banks[b] > 0) + after[v] + before[v]
+            banks[b] += 1
+            own[v] += 1
+        return added
+
+    def leave(self, c, place):
+        row = place // self.places
+        banks, own = self.row_banks[row], self.row_vars[row]
+        after, before = self.row_vars[(row + 1) % self.rows], self.row_vars[row - 1]
+        removed = 0
+        for v in self.checks[c]:
+            b = self.bank[v]
+            banks[b] -= 1
+            own[v] -= 1
+            removed += self.conflict * (banks[b] > 0) + after[v] + before[v]
+        return -removed
+
+    def set_bank(self, v, new):
+        old = self.bank[v]
+        change = 0
+        for c in self.var_checks[v]:
+            banks = self.row_banks[self.place[c] // self.places]
+            banks[old] -= 1
+            change += self.conflict * ((banks[new] > 0) - (banks[old] > 0))
+            banks[new] += 1
+        self.used[old] -= 1
+        self.used[new] += 1
+        self.bank[v] = new
+        return change
+
+    def swap_places(self, c, place):
+        old, other = self.place[c], self.check_at[place]
+        change = self.leave(c, old)
+        if other >= 0:
+            change += self.leave(other, place)
+        change += self.enter(c, place)
+        if other >= 0:
+            change += self.enter(other, old)
+        self.place[c], self.check_at[place], self.check_at[old] = place, c, other
+        if other >= 0:
+            self.place[other] = old
+        return change
+
+    def shared(self, first, second):
+        return sum(a * b for a, b in zip(self.row_vars[first % self.rows], self.row_vars[second % self.rows]))
+
+    def swap_rows(self, first, second):
+        pairs = {tuple(sorted(((r + d) % self.rows, (r + d + 1) % self.rows)))
+                 for r in (first, second) for d in (-1, 0)}
+        before = sum(self.shared(a, b) for a, b in pairs)
+        for table in (self.row_banks, self.row_vars):
+            table[first], table[second] = table[second], table[first]
+        a, b, size = first * self.places, second * self.places, self.places
+        self.check_at[a:a + size], self.check_at[b:b + size] = self.check_at[b:b + size], self.check_at[a:a + size]
+        for start in (a, b):
+            for place in range(start, start + size):
+                if self.check_at[place] >= 0:
+                    self.place[self.check_at[place]] = place
+        return sum(self.shared(a, b) for a, b in pairs) - before
+
+    def free_bank(self, v):
+        """A bank free in every row of a variable that repeats its bank somewhere, or None."""
+        old = self.bank[v]
+        homes = [self.row_banks[self.place[c] // self.places] for c in self.var_checks[v]]
+        if not any(banks[old] > 1 for banks in homes):
+            return None
+        free = [b for b in range(self.lanes) if b != old and all(banks[b] == 0 for banks in homes)]
+        return self.rng.choice(free) if free else self.rng.randrange(self.lanes)
+
+    def run(self, steps, hot=1.0, cold=0.02):
+        rng = self.rng
+        for step in range(steps):
+            if self.cost == 0:
+                return
+            temperature = hot * (cold / hot) ** (step / steps)
+            pick = rng.random()
+            if pick < 0.3:
+                v, new = rng.randrange(self.num_vars), rng.randrange(self.lanes)
+                old = self.bank[v]
+                if new == old or self.used[new] >= self.capacity:
+                    continue
+                change = self.set_bank(v, new)
+                undo = lambda: self.set_bank(v, old)
+            elif pick < 0.45:
+                v = rng.randrange(self.num_vars)
+                old = self.bank[v]
+                new = self.free_bank(v)
+                if new is None:
+                    continue
+                if self.used[new] < self.capacity:
+                    change = self.set_bank(v, new)
+                    undo = lambda: self.set_bank(v, old)
+                else:
+                    u = rng.choice([x for x in range(self.num_vars) if self.bank[x] == new])
+                    change = self.set_bank(v, new) + self.set_bank(u, old)
+                    undo = lambda: self.set_bank(u, new) + self.set_bank(v, old)
+            elif pick < 0.5:
+                first, second = rng.randrange(self.rows), rng.randrange(self.rows)
+                if first == second:
+                    continue
+                change = self.swap_rows(first, second)
+                undo = lambda: self.swap_rows(first, second)
+            elif pick < 0.6:
+                v, u = rng.randrange(self.num_vars), rng.randrange(self.num_vars)
+                old, other = self.bank[v], self.bank[u]
+                if old == other:
+                    continue
+                change = self.set_bank(v, other) + self.set_bank(u, old)
+                undo = lambda: self.set_bank(u, other) + self.set_bank(v, old)
+            else:
+                c, place = rng.randrange(len(self.checks)), rng.randrange(len(self.check_at))
+                old = self.place[c]
+                if place == old:
+                    continue
+                change = self.swap_places(c, place)
+                undo = lambda: self.swap_places(c, old)
+            if change <= 0 or rng.random() < math.exp(-change / temperature):
+                self.cost += change
+            else:
+                undo()
+
+    def row_list(self):
+        rows = []
+        for row in range(self.rows):
+            members = [c for c in self.check_at[row * self.places:(row + 1) * self.places] if c >= 0]
+            if members:
+                rows.append(sorted(members))
+        return rows
+
+
+def table_cycles(row_list, checks, bank, lanes):
+    """Cycles per sweep of rows recounted from scratch, or None where a row repeats a bank or overflows."""
+    row_vars = []
+    for row in row_list:
+        slots = [v for c in row for v in checks[c]]
+        if len(slots) > lanes or len({bank[v] for v in slots}) != len(slots):
+            return None
+        row_vars.append(set(slots))
+    return len(row_vars) + dependent_pairs(row_vars) + 1
+
+
+def anneal_build(window, lanes, seed, tries=4, steps=3000000):
+    """Fewest cycles per sweep that annealing reaches for one lane count, trying row counts upwards."""
+    cpw = BIG_CPW if lanes == BIG_LANES else SMALL_CPW
+    places = min(cpw, lanes // max(len(c) for c in window.checks))
+    capacity = math.ceil(window.num_vars / lanes)
+    least = max(math.ceil(len(window.checks) / places), math.ceil(sum(len(c) for c in window.checks) / lanes))
+    span = max(1, least // 12)
+    rng = random.Random(seed)
+    best = None
+    for rows in range(least, least + tries * span, span):
+        if best is not None and rows + 1 >= best[0]:
+            break
+        annealer = RowAnnealer(window.checks, window.num_vars, rows, places, lanes, capacity, rng)
+        annealer.run(steps)
+        row_list = annealer.row_list()
+        cycles = table_cycles(row_list, window.checks, annealer.bank, lanes)
+        if cycles is not None and (best is None or cycles < best[0]):
+            best = (cycles, row_list, list(annealer.bank))
+    if best is None:
+        return None
+    _, row_list, bank = best
+    hw = [None] * window.num_vars
+    for b in range(lanes):
+        for j, v in enumerate(v for v in range(window.num_vars) if bank[v] == b):
+            hw[v] = b + lanes * j
+    return BuildPacking(hw, row_list, lanes * capacity, lanes)
+
+
 def pack(window, seed, tries=4):
     """Rows of K cosets in a stall-free cyclic order, then block colours that fit both lane counts.
 
     The renumbered index space is padded to whole rows of 64 banks, so N can
     exceed the window's own variable count. Variables above the window's
-    count appear in no slot and keep their prior.
+    count appear in no slot and keep their prior. Returns the packing and
+    the number of cosets in a row.
     """
     if max(len(c) for c in window.checks) > MAX_WEIGHT:
         raise ValueError("check weight above 16")
@@ -329,8 +562,31 @@ def pack(window, seed, tries=4):
                 colour = colour_blocks(len(group.blocks), colours, capacity, row_blocks, rng)
                 if colour is not None:
                     hw = hardware_index(group, colour, capacity)
-                    return Packing(hw, [sub_rows(group, row) for row in rows], BIG_LANES * capacity)
+                    return Packing(hw, [sub_rows(group, row) for row in rows], BIG_LANES * capacity), per_row
     raise RuntimeError("no block colouring without a 64-lane bank conflict")
+
+
+def pack_builds(window, seed):
+    """One packing for both lane counts, or one for each where the widest rows of cosets find no colouring.
+
+    In that case each build's rows and banks are annealed apart, and the
+    shared packing of narrower cosets stays only for a build where it takes
+    fewer cycles.
+    """
+    shared, per_row = pack(window, seed)
+    order_subrows(shared, window.checks)
+    packings = {BIG_LANES: shared, SMALL_LANES: shared}
+    if per_row == cosets_per_row(GroupWindow(window)):
+        return packings
+    for lanes in (BIG_LANES, SMALL_LANES):
+        annealed = anneal_build(window, lanes, seed)
+        if annealed is None:
+            continue
+        mine = [[annealed.hw_index[v] for c in row for v in window.checks[c]] for row in annealed.rows(lanes)]
+        theirs = [[shared.hw_index[v] for c in row for v in window.checks[c]] for row in shared.rows(lanes)]
+        if sweep_cycles(mine) < sweep_cycles(theirs):
+            packings[lanes] = annealed
+    return packings
 
 
 def order_subrows(packing, checks):
@@ -364,6 +620,10 @@ def dependent_pairs(var_lists):
         if set(var_lists[r]) & set(var_lists[(r + 1) % len(var_lists)]):
             count += 1
     return count
+
+
+def sweep_cycles(var_lists):
+    return len(var_lists) + dependent_pairs(var_lists) + 1
 
 
 def sweep_utilization(edges, lanes, rows, pairs):

@@ -36,8 +36,9 @@ def main():
     folder = os.path.dirname(os.path.abspath(args.jobs))
     try:
         spec = casefiles.read_jobs(args.jobs)
-        num_vars, num_checks, _, rows, _ = casefiles.read_table(args.table or os.path.join(folder, "table_l64.txt"))
-        _, logical_sets = casefiles.read_logicals(os.path.join(folder, "logicals.txt"))
+        table = args.table or os.path.join(folder, "table_l64.txt")
+        num_vars, num_checks, _, rows, _ = casefiles.read_table(table)
+        _, logical_sets = casefiles.read_logicals(casefiles.logicals_path(folder, table))
         if (num_vars, num_checks) != (spec["num_vars"], spec["num_checks"]):
             raise casefiles.FormatError("table and jobs file disagree on N or M")
         plain = casefiles.read_results(args.plain, num_vars, len(spec["jobs"]), prefix=True)

@@ -65,37 +65,64 @@ def test_table_rules(name, lanes):
     assert sorted(seen_checks) == list(range(num_checks))
 
 
+def split_case(folder):
+    """A case packed for each build apart has its own logicals and job files per build."""
+    return os.path.exists(os.path.join(folder, "logicals_l64.txt"))
+
+
 @pytest.mark.parametrize("name", CASE_NAMES)
 def test_tables_share_order_and_matrix(name):
-    big = casefiles.read_table(os.path.join(CASE_ROOT, name, "table_l64.txt"))
-    small = casefiles.read_table(os.path.join(CASE_ROOT, name, "table_l16.txt"))
-    assert big[:2] == small[:2]
-    assert [c for row in big[3] for c, _ in row] == [c for row in small[3] for c, _ in row]
-    assert np.array_equal(table_matrix(big[3], *big[:2]), table_matrix(small[3], *small[:2]))
+    folder = os.path.join(CASE_ROOT, name)
+    big = casefiles.read_table(os.path.join(folder, "table_l64.txt"))
+    small = casefiles.read_table(os.path.join(folder, "table_l16.txt"))
+    if not split_case(folder):
+        assert big[:2] == small[:2]
+        assert [c for row in big[3] for c, _ in row] == [c for row in small[3] for c, _ in row]
+        assert np.array_equal(table_matrix(big[3], *big[:2]), table_matrix(small[3], *small[:2]))
+        return
+    # numbered apart, the builds must still pose the same jobs: equal syndromes from errors of equal weight
+    assert big[1] == small[1]
+    for path in sorted(glob.glob(os.path.join(folder, "jobs_*_l64.txt"))):
+        jobs_big = casefiles.read_jobs(path)["jobs"]
+        jobs_small = casefiles.read_jobs(path.replace("_l64.txt", "_l16.txt"))["jobs"]
+        assert len(jobs_big) == len(jobs_small)
+        for one, other in zip(jobs_big, jobs_small):
+            assert np.array_equal(one[0], other[0])
+            assert int(one[1].sum()) == int(other[1].sum())
+
+
+def build_files(folder):
+    """Table, logicals and job files that belong together, one set a build or one shared set."""
+    if not split_case(folder):
+        shared = [p for p in glob.glob(os.path.join(folder, "jobs_*.txt")) if not p.endswith(("_l64.txt", "_l16.txt"))]
+        return [("table_l16.txt", "logicals.txt", shared)]
+    return [(f"table_l{lanes}.txt", f"logicals_l{lanes}.txt", glob.glob(os.path.join(folder, f"jobs_*_l{lanes}.txt")))
+            for lanes in sorted(BUILDS)]
 
 
 @pytest.mark.parametrize("name", CASE_NAMES)
 def test_jobs_consistent(name):
     folder = os.path.join(CASE_ROOT, name)
-    num_vars, num_checks, _, rows, _ = casefiles.read_table(os.path.join(folder, "table_l16.txt"))
-    h = table_matrix(rows, num_vars, num_checks)
-    _, logical_sets = casefiles.read_logicals(os.path.join(folder, "logicals.txt"))
-    job_files = sorted(glob.glob(os.path.join(folder, "jobs_*.txt")))
-    assert len(job_files) == 2
-    decoder = minsum.LayeredMinSum(rows, num_vars, num_checks, gen_cases.ALPHA)
-    for path in job_files:
-        spec = casefiles.read_jobs(path)
-        probability = int(os.path.basename(path)[6:9]) / 1000
-        assert spec["priors"] == [gen_cases.hardware_prior(probability)] * num_vars
-        syndromes = np.array([job[0] for job in spec["jobs"]], dtype=np.int64)
-        errors = np.array([job[1] for job in spec["jobs"]], dtype=np.int64)
-        assert np.array_equal((errors @ h.T) % 2, syndromes)
-        # the 16-lane order must give the reference results written from the 64-lane order
-        success, sweeps, decision = decoder.decode(syndromes[:40], np.full(num_vars, minsum.llr(probability)),
-                                                   spec["max_iter"])
-        for k in range(len(success)):
-            failure = (not success[k]) or minsum.logical_failure(errors[k] ^ decision[k], logical_sets)
-            assert spec["jobs"][k][2:] == (int(success[k]), int(sweeps[k]), int(failure))
+    for table, logicals, job_files in build_files(folder):
+        num_vars, num_checks, _, rows, _ = casefiles.read_table(os.path.join(folder, table))
+        h = table_matrix(rows, num_vars, num_checks)
+        _, logical_sets = casefiles.read_logicals(os.path.join(folder, logicals))
+        assert len(job_files) == 2
+        decoder = minsum.LayeredMinSum(rows, num_vars, num_checks, gen_cases.ALPHA)
+        for path in sorted(job_files):
+            spec = casefiles.read_jobs(path)
+            probability = int(os.path.basename(path)[6:9]) / 1000
+            assert spec["priors"] == [gen_cases.hardware_prior(probability)] * num_vars
+            syndromes = np.array([job[0] for job in spec["jobs"]], dtype=np.int64)
+            errors = np.array([job[1] for job in spec["jobs"]], dtype=np.int64)
+            assert np.array_equal((errors @ h.T) % 2, syndromes)
+            # a shared job set's reference results were written from the 64-lane order, and the 16-lane order
+            # must give them too
+            success, sweeps, decision = decoder.decode(syndromes[:40], np.full(num_vars, minsum.llr(probability)),
+                                                       spec["max_iter"])
+            for k in range(len(success)):
+                failure = (not success[k]) or minsum.logical_failure(errors[k] ^ decision[k], logical_sets)
+                assert spec["jobs"][k][2:] == (int(success[k]), int(sweeps[k]), int(failure))
 
 
 def window_decoder(name, rounds):
