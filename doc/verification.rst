@@ -16,22 +16,29 @@ default and the small build is selected by ``CHV_SMALL`` on the compile line.
 The file list ``dv/tb/tb_top.f`` holds only testbench files, and the RTL file
 list of the build is added in front of it.
 
-==========================  ==================================================
-File                        Contents
-==========================  ==================================================
-``dv/tb/chv_if.sv``         port interfaces and the cycle counter
-``dv/tb/chv_tb_pkg.sv``     build constants and the classes below
-``dv/tb/chv_code.svh``      edge table, its memory image and the check pass
-``dv/tb/chv_model.svh``     decoder and search model, check-node helper
-``dv/tb/chv_gen.svh``       random tables, priors and syndromes
-``dv/tb/chv_selftest.svh``  model self-test
-``dv/tb/chv_drivers.svh``   bus drivers, syndrome source and result sink
-``dv/tb/chv_env.svh``       host sequences, monitor, scoreboard, coverage
-``dv/tb/chv_tests.svh``     the tests
-``dv/tb/chv_directed_*``    directed tests of the search and the interfaces
-``dv/tb/tb_top.sv``         clock, reset, ``chv_top``, test selection
-``dv/sva/chv_top_sva.sv``   port assertions, bound to ``chv_top``
-==========================  ==================================================
+============================  ================================================
+File                          Contents
+============================  ================================================
+``dv/tb/chv_if.sv``           port interfaces and the cycle counter
+``dv/tb/chv_tb_pkg.sv``       build constants and the classes below
+``dv/tb/chv_code.svh``        edge table, its memory image and the check pass
+``dv/tb/chv_arith.svh``       saturation, normalization, prior, history count
+                              and LFSR functions, shared with the unit
+                              testbenches
+``dv/tb/chv_model.svh``       decoder and search model, check-node helper
+``dv/tb/chv_restore.svh``     trace of the restore and working-state sweeps and
+                              its comparison with the captured base
+``dv/tb/chv_gen.svh``         random tables, priors and syndromes
+``dv/tb/chv_selftest.svh``    model self-test
+``dv/tb/chv_drivers.svh``     bus drivers, syndrome source and result sink
+``dv/tb/chv_env.svh``         host sequences, monitor, scoreboard, coverage
+``dv/tb/chv_tests.svh``       the tests
+``dv/tb/chv_directed_*``      directed tests of the search and the interfaces
+``dv/tb/tb_top.sv``           clock, reset, ``chv_top``, test selection
+``dv/tb/chv_restore_mon.sv``  monitor of the snapshot and forcing signals,
+                              bound to ``chv_top``
+``dv/sva/chv_top_sva.sv``     port assertions, bound to ``chv_top``
+============================  ================================================
 
 A test is selected with ``+TEST=<name>`` and seeded with ``+SEED=<n>``. Every
 test runs under a watchdog of ``+TIMEOUT=<cycles>`` (4,000,000 by default),
@@ -40,8 +47,11 @@ A failing run prints one ``ERROR`` line per finding, then ``TEST FAILED``,
 and exits through ``$fatal``.
 
 ``make test`` runs ``dv/tests/testlist.txt`` in the team simulator, and
-``SIM=verilator`` selects Verilator. Expected failures are named in
-``dv/tests/known_issues.txt``.
+``SIM=verilator`` selects Verilator. A line of the list gives the kind
+(``top``, ``unit`` or ``py``), the build, the test, the seed, the optional
+marker ``start=random`` and plusargs. The simulations run in parallel, one
+per core, and the run ends with the line ``N passed, N failed``. Expected
+failures are named in ``dv/tests/known_issues.txt``.
 
 The clock period in simulation is 16 ns. All timing checks are counted in
 clock cycles at the ports, so the period has no effect on the results.
@@ -78,10 +88,23 @@ Reference model
 the priors and the syndrome. It follows the steps of the specification
 section "Decoding" in table order: the check-node update of steps 1 to 6 with
 saturation and normalization, fast and exact parities, late flips,
-unsatisfied-touch bits, flip histories, U and X, the stop rule with the
-parity-only pass, the job-wide minimum and best hard decision. The
-backtracking search is modelled with its levels, candidate ranking by count,
-LFSR key and index, forcing, push, pop, budget and forced-path exclusion.
+unsatisfied-touch bits set by the exact parity, flip histories, the
+parity-only pass after every phase that ends without success, and the stop
+rule that decides each sweep at the next boundary or at the end of the pass.
+Every minimum, the best hard decision, the level-0 base and each push use
+the exact count X. The backtracking search is modelled with its levels,
+candidate ranking by count, LFSR key and index, forcing, push, pop, budget
+and forced-path exclusion.
+
+``chv_search_ref`` (in ``chv_selftest.svh``) is a second form of the same job
+flow, written as a recursion over the levels. It judges each sweep as soon as
+the sweep ends: X from H e + s of the table, the candidates as the variables
+of the checks that e leaves unsatisfied, and the keys from the LFSR values
+that the next sweep or the pass will hold. It calls the sweep of
+``chv_model`` for the check-node updates, the fast parities, the late flips
+and the history, and shares none of the decisions, the exact count, the touch
+bits or the offers. The model self-test and every directed search test
+compare the two on every job.
 
 ``chv_code::check_pass`` reports the first fault of a table with its row and
 index in the order of the specification section "Check pass".
@@ -106,6 +129,10 @@ fields                     status, error code, correction bit, iterations,
                            equal to the model
 syndrome                   on success, H e equals the syndrome, computed from
                            the table without the model
+best U                     for every correction that is present (success,
+                           invalid, aborted), best U equals the weight of
+                           H e + s, computed from the committed table and the
+                           syndrome without the model
 framing                    ``TUSER`` equal to the header tag on every beat,
                            beat 1 bits [63:24] zero, ``ceil(N/64)``
                            correction beats, bits at or above N zero
@@ -114,7 +141,10 @@ order                      one packet per job, in submission order, none
 cycle bound                the bound of the specification section "Cycle
                            bound", from the latest of the submit, the last
                            syndrome beat and the previous result's last beat,
-                           less the cycles with ``m_axis`` stalled
+                           less the cycles with ``m_axis`` stalled. IC and RC
+                           are computed in ``chv_code`` from W, N, ``LANES``
+                           and ``SNAPSHOTS``, and the trials started T from
+                           the model, not from the header
 counters                   ``CNT_JOBS`` and ``CNT_FAILED`` equal to the jobs
                            and failures of a case, ``PERF_SWEEPS`` equal to
                            the sum of the jobs' sweeps, ``PERF_SLOTS`` equal
@@ -123,7 +153,63 @@ counters                   ``CNT_JOBS`` and ``CNT_FAILED`` equal to the jobs
 abort                      after an ``ABORT`` write to a decoding job, its
                            header within ``2 * IC`` cycles of the write,
                            whatever its status
+restore                    for every trial, the first sweep reads the state
+                           of the level's base sweep bit for bit, and the
+                           forced lane follows the forcing rule (see
+                           `Restore check`_)
+restore window             from the issue of the last row of the previous
+                           phase's last sweep to the issue of the trial's
+                           first row, at most IC cycles
 =========================  ====================================================
+
+Restore check
+~~~~~~~~~~~~~
+
+``chv_restore_mon`` is bound to ``chv_top`` and samples the interface
+signals of the microarchitecture document. Every row that leaves RD opens or
+extends the trace of its sweep or parity-only pass, with its issue cycle,
+``rd_restore``, ``rd_force_en``, ``force_var``, ``force_prior``,
+``rd_snap_cs``, ``rd_snap_post`` and ``rd_r_old``. The same row's ``sc_msg``
+is taken when SC advances, and ``wb_cs_old`` and ``wb_post_old`` when WB
+advances. The monitor follows a row from RD to WB by the advance enables and
+reports an error when ``wb_row`` disagrees. A trace is kept per job and
+taken by the scoreboard with the job's result packet.
+
+The model records, for every trial it starts, the level's base sweep (the
+best plain-BP sweep for level 0, the pushing trial's best sweep for a pushed
+level) and the candidate. The state of sweep k is the check-state row and the
+first-occurrence posteriors that the next sweep or parity-only pass of the
+design reads, which is the data that a capture stores. For trial t the scoreboard checks:
+
+* that the sweep or parity-only pass after the base sweep read its data
+  without a restore, so that a capture of it exists,
+* on a restore, ``rd_snap_cs`` and ``rd_snap_post`` of every row equal to
+  that capture (active lanes, valid descriptors and first-occurrence
+  posteriors), and without a restore, that the trial's first sweep is the
+  first sweep after the base,
+* the data that the trial's first sweep carried to WB equal to the capture,
+* the capture equal to the model's base state (check state and posteriors),
+* ``force_var`` equal to the model's candidate and ``force_prior`` equal to
+  its prior,
+* ``rd_r_old`` of every active lane decoded from the captured check state,
+  and ``sc_msg`` of every first-occurrence lane equal to
+  ``sat6(P - R_old)``, where P is the captured posterior and, at the
+  candidate's first occurrence, ``sat8(P + f - p)`` with ``f = +31`` when P
+  is negative and -31 otherwise,
+* the restore window against IC.
+
+Lanes other than the forced one are thus compared bit for bit with the
+uninterrupted run. A trial whose first sweep is cut short by an abort is
+compared only when the model also started it.
+
+``dv/mutants/restore_faults.sh`` shows that the check fails on a faulty
+design. It runs the search tests of the small build on copies of ``rtl/`` in
+which ``chv_bt_snap`` uses a memory model of the script instead of
+``chv_ram_1p``. The clean copy must pass. Three copies flip one bit of slot
+0, row 0: the R sign of lane 0 as it is written (``capture_sign``), the
+posterior of lane 0 as it is written (``capture_post``) and the R sign of
+lane 0 as it is read (``restore_sign``). Each must fail with restore check
+errors. The script is not part of ``make test``.
 
 The submit cycle is the cycle in which the later of the address and data
 handshakes of the ``JOB_SUBMIT`` write took place. The cycle bound uses the
@@ -175,12 +261,15 @@ Test                    Purpose
 ======================  ======================================================
 ``model_selftest``      model alone: check-pass faults on hand-made tables,
                         normalization values, LFSR period 65535, the
-                        check-node update against an independent form, and
+                        check-node update against an independent form,
                         decoding invariants on random codes (success implies
-                        H e = s, a zero syndrome with nonnegative priors ends
-                        in one sweep, trials within the budget), and a
-                        restore with no forced flip that continues the
-                        uninterrupted run
+                        H e = s, best U equal to the weight of H e + s for
+                        the returned correction, a zero syndrome with
+                        nonnegative priors ends in one sweep, trials within
+                        the budget, a plain-BP success unchanged by the
+                        search), the recursive form against the model on
+                        every job, and a restore with no forced flip that
+                        continues the uninterrupted run
 ``smoke``               one small code, four jobs
 ``zero_syndrome``       zero syndromes and nonnegative priors
 ``saturated_erasures``  erased priors (0) next to saturated priors
@@ -217,6 +306,9 @@ Test                    Purpose
 ``cases_plain``         every job of a case file, search off, results file
                         and failure-rate target
 ``search_random``       random codes with the search on
+``plain_and_search``    one plain-BP job, then one search job on a small
+                        code on which the model runs trials, also the
+                        gate-level test
 ======================  ======================================================
 
 A reset is released by a nonblocking assignment at a clock edge, as a
@@ -224,6 +316,16 @@ register would release it. The edge that samples ``rst_n`` low for the last
 time therefore starts its assertion attempts with ``rst_n`` already high, and
 a ``disable iff (!rst_n)`` alone does not cover it. ``chv_top_sva`` adds a
 registered copy of ``rst_n`` to its disable condition for this reason.
+
+The same testbench runs on the synthesized and the routed netlist of the
+small build (``make gatesim`` and ``make gatesim-routed``). The file list
+``dv/tb/tb_gate.f`` leaves out the unit checkers, because they bind inside
+units that a flat netlist no longer has, and keeps ``chv_top_sva``, which
+reads the ports only. Every register of the netlist starts at x. The
+assertion ``controls_known`` requires the valid and ready outputs of the four
+buses and ``irq`` to be known from the cycle after the first reset edge on.
+A copy of the netlist with one input of the gate that drives ``irq`` tied to
+x fails it.
 
 The two late-flip tests find their table by drawing random two-row tables
 with one check per row and asking the model for the wanted case, so the
@@ -273,8 +375,10 @@ Test                       Checks                                               
 ``search_r2``              two-row tables whose level-0 sweep has every check   R2
                            satisfied at its update, a late flip and a final
                            hard decision that does not satisfy the syndrome.
-                           The model's first candidate list must hold a
-                           late-flipping variable, and the job runs trials
+                           Every candidate of the model's first list must lie
+                           on a check that the base leaves unsatisfied, the
+                           list must hold a late-flipping variable when K
+                           covers those checks, and the job runs trials
 ``search_r3``              a ranked candidate list (K of 6 or more) holding     R3
                            at least six offers of count 6 or more from the
                            same row
@@ -340,14 +444,102 @@ Test                       Checks                                               
                            record, ``CNT_CLEAR``, a read and a write issued in
                            the same cycle (the read returns the value before
                            the write)
+``exact_x1``               frozen cases. Plain BP: the level-0 base is a        X1
+                           sweep with X = 1 that has a check unsatisfied at
+                           its update and a late flip, an earlier sweep had
+                           no more checks unsatisfied at update plus late
+                           flips, and the job returns that sweep's hard
+                           decision with best U 1. Trials: a trial whose only
+                           sweep below U_d is its last one, which has a late
+                           flip and at least U_d checks unsatisfied at update
+                           plus late flips, and which pushes
+``exact_x2``               frozen cases on one-row and two-row tables: the      X2
+                           level-0 base is plain BP's next-to-last sweep and
+                           is restored by the first trial, or a trial pushes
+                           its next-to-last sweep and a later trial restores
+                           it
+``exact_x3``               on a table of 120 to 160 rows, job B aborted 4 to    X3
+                           W cycles after the last result beat of job A,
+                           whose correction is not zero. At least one abort
+                           must land in B's first sweep, and each such header
+                           must show status aborted, no correction and best
+                           U 0. Then aborts at W/6 steps across the last
+                           plain-BP sweeps and the pass of a job whose pass
+                           finds a new minimum, of which at least one must
+                           end with the pass's decision
+``exact_x4``               frozen depth-2 cases in which a level-1 trial ends   X4
+                           with X below U_0, the level is popped and a
+                           level-0 trial follows
+``exact_x5``               random search jobs on random tables and on a         X5
+                           one-row table, each compared with the recursive
+                           form, then 3 to 6 jobs found by the model that
+                           spend the whole budget, reach level depth - 1 and
+                           pop at least twice
 =========================  ===================================================  ========
 
+Every job of the ``exact_*`` tests is also decoded by ``chv_search_ref``, and
+the two model forms must agree. The frozen cases of ``exact_x1``,
+``exact_x2`` and ``exact_x4`` are in ``dv/tests/exact/<x1|x2|x4>.txt``. Each
+case gives the table, the priors, the syndrome and the job settings, and is
+legal in both builds (N at most 16, at most four checks of weight four per
+row, depth at most 2). The test reads the file, checks that the model still
+shows the case's shape, fails when it does not or when a category has no
+case, and runs the job on the block against the model. The cases were found
+by the same test run with ``+FIND=<n>``, which draws random small tables,
+priors, syndromes and jobs, keeps the first n cases of each category that
+the model shows, writes them to ``build/exact/<x1|x2|x4>.txt`` and runs
+them. Cases that the design before the exact count passed were left out of
+``x1.txt``.
+
 The restore property (a restore followed by a trial with no flip reproduces
-the uninterrupted run) is checked in the model self-test only. Posteriors,
-check states, U and hard decisions must match for three sweeps, and X from
+the uninterrupted run) is checked on the model in the model self-test.
+Posteriors, check states, the counts of checks unsatisfied at update and of
+late flips and the hard decisions must match for three sweeps, and X from
 the second sweep on, because the first sweep after a restore evaluates the
 hard decision of the sweep before it. The ports cannot show it, because
-every trial forces a flip.
+every trial forces a flip, so the design is checked by the restore check of
+the scoreboard in every test that runs trials.
+
+Random start state
+------------------
+
+Every test runs in four states from unknown values. A test list line that
+carries the marker ``start=random`` runs its test with ``chv_top`` and every
+instance below it in two states, from a random state drawn from the test's
+seed. A register without a reset then holds a random value instead of
+``x``. The testbench, its interfaces and its classes stay in four states.
+The checkers bound into the design fall inside the two-state part, so their
+assertions are dropped in these runs (``tools/README.rst`` gives the
+reason). The scoreboard and the checks of the test itself stay.
+
+``reset_traffic``, ``reset_ports``, ``register_map``, ``back_to_back``,
+``search_random`` and ``search_reset_restore`` run this way with seed 1 in
+both builds, beside their four-state runs. A known issue listed for a test
+and build applies to both runs.
+
+The random start was checked on copies of ``rtl/`` of commit ``cce8b19``,
+each with one reset assignment of ``chv_regs_q`` removed, in the small
+build.
+
+=====================================  =====================================  =====================================
+Register without reset                 Four-state runs                        Random-start runs
+=====================================  =====================================  =====================================
+``commit_refused_reg``                 ``register_map`` passes                ``register_map`` fails on the reset
+                                                                              value of ``CODE_STATUS``
+``irq_status_reg``                     ``register_map`` passes                ``register_map`` fails on the reset
+                                                                              value of ``IRQ_STATUS``
+``aw_have_reg``, ``w_have_reg``,       ``smoke`` and ``reset_traffic`` fail   ``smoke`` and ``reset_traffic`` fail
+``bvalid_reg``, ``rvalid_reg``
+``live_reg``, ``ar_have_reg``          ``smoke``, ``reset_traffic``,          all four pass
+                                       ``register_map`` and
+                                       ``back_to_back`` fail
+=====================================  =====================================  =====================================
+
+The register master returns read data as two-state ``bit`` values, so an
+``x`` bit reads as 0 and a four-state run cannot see a missing reset of a
+register whose reset value is 0. A random start of one seed can also draw a
+harmless value, as the last row shows. The two kinds of run complement each
+other.
 
 Targets
 -------
@@ -406,6 +598,20 @@ The model takes the readings below where the specification leaves room.
 * A job whose decoding ends before an ``ABORT`` write takes effect (success,
   or the end of its last sweep or parity-only pass) is compared with the
   whole model run.
+* An aborted header gives the sweeps completed, which places the abort at
+  that sweep's boundary. When that sweep is the last of a phase, the header
+  cannot tell an abort that arrived before the boundary (no pass) from one
+  that arrived during the pass or before the next trial (the pass's decision
+  taken). The scoreboard then accepts either model run, and
+  ``exact_x3`` requires that the second is seen.
+* The candidate of a trial counts as forced on the current path through the
+  pass that follows the trial's last sweep, so it does not offer in that
+  pass.
+* The specification names an abort "during the first two sweeps of plain
+  BP" as one that leaves no decided sweep. The model follows the rule that
+  the job ends at the first boundary after the write, after that boundary's
+  decisions, so only an abort that ends the job at the boundary after sweep
+  1 leaves no correction. The boundary after sweep 2 decides sweep 1.
 * The checks per row (``CPW``) are 16 in the large build and 4 in the small
   build. The shared header does not carry them, so the testbench sets them
   itself.
@@ -413,17 +619,18 @@ The model takes the readings below where the specification leaves room.
 Formal proofs
 -------------
 
-The job queue of ``chv_regs_q`` and the search controller
-``chv_bt_search`` are proved with SymbiYosys in the small build. Each proof
-has a harness module in ``formal/`` that instantiates the unit, leaves every
-input free within the assumptions listed below and holds the properties.
+The job queue of ``chv_regs_q``, the search controller ``chv_bt_search``
+and the slot map of the decision unit ``chv_bt_decide`` are proved with
+SymbiYosys in the small build. Each proof has a harness module in
+``formal/`` that instantiates the unit, leaves every input free within the
+assumptions listed below and holds the properties.
 Yosys accepts no SVA sequences or implications, so every assumption and
 property is a clocked ``assert property`` (or ``assume property``) of one
 expression, written as ``!A || B`` where an implication is meant. The
 harnesses read internal registers of the unit by hierarchical name. The
 reader refuses a variable index into a memory of another module, so each
-queue slot is copied into the harness with a constant index. In both
-harnesses ``rst_n`` is low in the first cycle and free afterwards.
+queue slot is copied into the harness with a constant index. In every
+harness ``rst_n`` is low in the first cycle and free afterwards.
 
 ``make formal`` runs four tasks for each proof and fails unless every task
 passes. A failed assertion, a failed induction step, an unreached cover
@@ -435,10 +642,11 @@ Task       Engine              Depth           Purpose
 ``prove``  smtbmc with Yices   8               unbounded proof by k-induction
 ``pdr``    ABC ``pdr``         unbounded       second unbounded proof, which
                                                finds its own invariants
-``bmc``    ABC ``bmc3``        24 (queue),     counterexample trace for a
-                               32 (search)     fault deeper than the
-                                               induction depth
-``cover``  smtbmc with Yices   24 (queue),     every cover statement reached
+``bmc``    ABC ``bmc3``        24 (queue,      counterexample trace for a
+                               decision),      fault deeper than the
+                               32 (search)     induction depth
+``cover``  smtbmc with Yices   24 (queue,      every cover statement reached
+                               decision),
                                40 (search)
 =========  ==================  ==============  ===============================
 
@@ -553,6 +761,23 @@ saves complete. The covers reach a search that spends a budget of 8, a
 search that ends with level 0 exhausted before the budget and a trial at
 level 1.
 
+Decision unit
+~~~~~~~~~~~~~
+
+The harness uses ``SNAPSHOTS`` 2 and leaves the summary, its flags and
+counts, the launch, both level numbers, the write-back advance and
+``list_valid`` free, assuming only that a launch never meets a summary. It
+proves that the slot map stays a permutation, that a capture write never
+targets a level slot and that its slot does not become a level on the next
+edge, that a capture in a summary cycle never targets the spare that this
+summary decides, that at most one slot holds an undecided sweep and that
+this slot is the spare in use, that the restore slot is the slot of the
+restore level, and that the two best-array copies never fire together. The
+``prove`` task closes the proof by 8-step induction and ``pdr`` without a
+depth, and the covers reach a swap with a capture write and a swap while
+neither level is in its reset slot. The list-save queue is outside the
+proof and is checked by ``chv_bt_sva`` in simulation.
+
 Results
 ~~~~~~~
 
@@ -567,9 +792,13 @@ search controller  prove      pass         < 1
 search controller  pdr        pass         < 1
 search controller  bmc        pass         < 1
 search controller  cover      all reached  11
+decision unit      prove      pass         < 1
+decision unit      pdr        pass         < 1
+decision unit      bmc        pass         < 1
+decision unit      cover      all reached  < 1
 =================  =========  ===========  ========
 
-All eight tasks take about 65 s on two cores.
+All twelve tasks take about 70 s.
 
 Each property set was checked against hand-made faults in a copy of the
 unit. The ``bmc`` task found every one: a head that does not advance, a push
@@ -588,8 +817,8 @@ every result of both passes against the model. The counters are checked after
 each pass as in ``cases_plain``. The results are written in the
 ``cases_plain`` format to ``build/results/<case>_<label>_<build>_plain.txt``
 and ``build/results/<case>_<label>_<build>_search.txt``. The plain-BP outcome
-is taken from the search-off pass because, with the search on, the first
-trial takes the place of the parity-only pass after the last plain-BP sweep.
+is taken from the search-off pass, because with the search on a plain-BP
+failure is followed by trials that change the correction.
 
 =====================  ====================================================
 Setting                Value
@@ -628,64 +857,118 @@ logical failure            rate with the search not above the rate without
 
 Every job of the 500 in each file is run in both builds. The logical rates
 are per job. The last column counts the resolved jobs whose correction
-satisfies the syndrome but leaves a logical error.
+satisfies the syndrome but leaves a logical error. The figures below were
+measured with the exact-count RTL.
 
 ========  =====  =====  ========  ========  ========  =======  =====  =======
 Case      Label  Build  Failures  Resolved  Fraction  Without  With   Logical
 ========  =====  =====  ========  ========  ========  =======  =====  =======
-bb72_r2   p010   large  23        22        0.957     0.048    0.028  12
-bb72_r2   p010   small  23        22        0.957     0.048    0.030  13
-bb72_r2   p020   large  74        71        0.959     0.166    0.096  36
-bb72_r2   p020   small  74        70        0.946     0.166    0.092  33
-bb144_r2  p008   large  32        32        1.000     0.064    0.028  14
-bb144_r2  p008   small  32        32        1.000     0.064    0.030  15
-bb144_r2  p015   large  74        69        0.932     0.148    0.074  32
-bb144_r2  p015   small  74        69        0.932     0.148    0.072  31
+bb72_r2   p010   large  23        22        0.957     0.048    0.026  11
+bb72_r2   p010   small  23        22        0.957     0.048    0.034  15
+bb72_r2   p020   large  74        73        0.986     0.166    0.102  41
+bb72_r2   p020   small  74        74        1.000     0.166    0.092  37
+bb144_r2  p008   large  32        32        1.000     0.064    0.034  17
+bb144_r2  p008   small  32        32        1.000     0.064    0.034  17
+bb144_r2  p015   large  74        72        0.973     0.148    0.080  38
+bb144_r2  p015   small  74        70        0.946     0.148    0.078  35
 ========  =====  =====  ========  ========  ========  =======  =====  =======
 
-Both targets are met in every file. Note that about half of the resolved
-jobs (44 % to 59 %) end with a logical error, so the logical failure rate
-falls by less than the resolution fraction suggests.
+Both targets are met in every file, and the search changed no plain-BP
+success. Note that about half of the resolved jobs (50 % to 68 %) end with a
+logical error, so the logical failure rate falls by less than the
+resolution fraction suggests.
 
 Code coverage
 -------------
 
 Line and branch coverage are measured in Verilator, because the team
-simulator counts neither. ``make coverage`` compiles the top-level testbench
-and the unit testbenches of the small build with line and user coverage,
-runs every ``top`` and ``unit`` line of the small build in
-``dv/tests/testlist.txt``, merges the data of all runs and reports each file
-of ``rtl/``. Testbench, model and assertion code is left out of the figures.
-The large build is not measured, because its Verilator compile alone takes
-over 5 minutes at reduced optimization. Both builds use the same RTL with
-other parameter values.
+simulator counts neither. ``make coverage`` builds the same class-based
+testbench and the unit testbenches with line and user coverage, runs the
+coverage list in parallel on every core, merges the data of all runs and
+reports each file of ``rtl/``. Testbench, model and assertion code is left
+out of the figures. ``.ci/run`` runs the target.
 
 A line is a source line of a procedural statement as Verilator counts it, so
 continuous assignments and port connections have no line count. A branch is
 one arm of an ``if`` or of a ``?:`` operator. A point that is reached in any
-instance of a module is covered.
+instance of a module, in either build, is covered.
 
 The target is 90 % of the lines and 90 % of the branches, each summed over
 all RTL files after the exclusions. ``make coverage`` fails when:
 
 * either total is below the target,
-* a test of the list fails, or a simulation leaves no coverage data,
+* a run of the list fails or times out (900 s per run), or a run leaves no
+  coverage data,
+* a file of a build's file list has no coverage data and is not listed as
+  a file without code, or a build has no data at all,
 * a bin of the test plan's covergroups or a ``cover`` statement of the
   assertion files is never hit and not excluded,
-* an exclusion has no reason or matches no coverage point.
+* an exclusion has no reason, matches no source line or no coverage point,
+  or excludes a point that was hit.
 
-The target takes about 4 minutes on 8 cores, most of it in the compile.
+The target prints the figures per file, the uncovered lines and branch
+arms, every cover bin with its hits and a closing summary of lines,
+branches, the figures of each build, cover points hit, missed and excluded,
+and the exclusions used.
 
 =============================  ===============================================
 Output in ``build/coverage/``  Contents
 =============================  ===============================================
-``report.txt``                 figures per file, uncovered line ranges and
-                               branch arms, every cover bin with its hits
+``report.txt``                 the printed report
 ``annotated/``                 sources with hit counts, uncovered lines
                                marked with ``%``
 ``merged.dat``                 coverage data of all runs
 ``tests/``                     one log per simulation
 =============================  ===============================================
+
+Coverage list
+~~~~~~~~~~~~~
+
+``dv/tests/coverage_list.txt`` names the runs. ``include small`` takes every
+``top`` and ``unit`` run of the small build from ``dv/tests/testlist.txt``,
+so a test added there is measured without an edit. A run line in the test
+list format replaces the test list's runs of the same kind, build and test,
+and for a build that is not included it adds the run. A line
+``skip <kind> <build> <test> <reason>`` leaves the test out, and the report
+prints the reason. A test named in ``dv/tests/known_issues.txt`` for a
+build is left out of that build in the same way, because a failing run
+leaves incomplete data, and every other failing run fails the target. A run
+or skip line whose test is not in the test list fails the target. The marker ``start=random`` is dropped, because every
+Verilator run starts from a random two-state state.
+
+Verilator runs the search tests that draw tables until the model shows a
+case many times slower than the team simulator, because they randomize a
+job for every draw (``tools/README.rst``). The list therefore runs one seed of
+``search_oscillator`` and of ``search_out_of_image`` (about 140 s and 220 s
+built for coverage) and leaves ``search_r3`` out.
+
+Every RTL source line of the large build is also elaborated by the small
+build, as a comparison of the coverage points in the code that Verilator
+generates for each build showed. The large build differs in the number of
+instances (64 lanes, four snapshots, more merge levels of the candidate
+sort), which the small build cannot reach. The list therefore adds 16 short
+runs of the large build. Their coverage compile is the longest step of the
+target. With four compile jobs on this machine under other load it took 8
+and 16 minutes in two runs, 5 and 6 of them in Verilator's conversion of
+the source, against 2 and 3 minutes for the small build.
+
+Not measured
+~~~~~~~~~~~~
+
+The branch of the RAM wrappers ``chv_ram_1p`` and ``chv_ram_2p`` that maps
+an array to the SRAM macros (tiles, bank select register and bank
+multiplexers) is elaborated only under ``CHV_SRAM_MACROS``, which synthesis
+alone defines, so no simulation measures it.
+
+``search_r3`` is left out of the list. It draws about 180,000 tables and
+randomizes a job for each, and a run of seed 3 built for coverage was
+stopped after 15 minutes without a case. No seed shortens it much, because
+a case turns up in about one draw in 45,000.
+
+The figures count a line or branch arm as covered when any instance reaches
+it, so an instance that no run reaches is hidden by another instance of the
+same module. The report lists, for information, the points of each build
+that some instance leaves unreached. They do not fail the target.
 
 Cover points
 ~~~~~~~~~~~~
@@ -700,11 +983,13 @@ Exclusions
 ~~~~~~~~~~
 
 ``dv/coverage_exclusions.txt`` holds one exclusion per line, followed by its
-reason. An RTL exclusion names a file and a line or line range, and can be
-narrowed to one branch arm (``rtl/chv_synd_intake.v:195@cond_then``). A bin
-exclusion names the bin (``cover cg_job.status_x_err.rejected_x_none``).
-Line numbers must be updated when the RTL moves. A stale entry fails the
-target.
+reason. An RTL exclusion names a file and a regular expression between
+slashes, and takes every coverage point on the lines that the expression
+matches. It can be narrowed to one branch arm
+(``rtl/chv_synd_intake.v /wait_count_more = .../@cond_then``). A bin
+exclusion names the bin (``cover cg_job.status_x_err.rejected_x_none``). A
+file without procedural code is named with ``nocode``. Because exclusions
+name the text and not the line number, they follow the RTL when it moves.
 
 =========================  ===================================================
 Excluded                   Reason
@@ -716,59 +1001,62 @@ wait counter saturation    needs 2^32 cycles of one waiting job
 status and error pairs     only a rejected job has a nonzero error code, and
                            every rejection has one (19 bins)
 stalled rejected result    a rejected job has no correction to stall
+files without code         ``chv_top``, ``chv_synd`` and ``chv_vnu_xbar``
+                           hold instances and continuous assignments only
 =========================  ===================================================
 
 Results
 ~~~~~~~
 
+The figures below come from one run of ``make coverage`` on the RTL of
+the exact-count revision (commit ``eb84595``), with two simulations at a
+time. It took 553 s. The target failed, because the unit test ``tb_vnu``
+fails at that commit in both simulators, so its two runs left no data. The
+other 85 runs passed and left data.
+
 =====================  ==============  ===============
 File                   Lines           Branches
 =====================  ==============  ===============
-``chv_bt.v``           33/33           59/60
+``chv_bt.v``           42/42           41/42
+``chv_bt_decide.v``    34/34           26/26
 ``chv_bt_pipe.v``      37/37           34/34
-``chv_bt_search.v``    17/17           17/18
-``chv_bt_snap.v``      10/10           6/6
+``chv_bt_search.v``    17/17           18/18
+``chv_bt_snap.v``      11/11           8/8
 ``chv_cnu.v``          57/57           26/26
 ``chv_code.v``         69/69           54/54
 ``chv_code_check.v``   140/140         54/54
-``chv_osc.v``          25/25           24/24
+``chv_osc.v``          29/29           32/32
 ``chv_osc_merge.v``    14/14           12/12
 ``chv_ram_1p.v``       1/1             4/4
 ``chv_ram_2p.v``       2/2             6/6
-``chv_regs_q.v``       82/91           98/98
+``chv_regs_q.v``       91/91           98/98
 ``chv_synd_format.v``  27/27           8/8
 ``chv_synd_gather.v``  0/0             2/2
 ``chv_synd_intake.v``  42/42           53/53
 ``chv_synd_parity.v``  27/27           16/16
 ``chv_vnu.v``          9/9             35/36
 ``chv_vnu_bank.v``     15/15           22/22
-total                  607/616 (98.5)  530/533 (99.4)
+total                  664/664 (100)   549/551 (99.6)
+large build alone      659/663 (99.4)  546/551 (99.1)
+small build alone      664/664 (100)   549/551 (99.6)
 =====================  ==============  ===============
 
-Every assertion ``cover`` statement is hit. Five bins of the test plan are
-not, so the target fails until tests reach them.
+Every cover point of the test plan and every assertion ``cover`` statement
+was hit (85), apart from the 20 excluded bins.
 
-=======================================  =====================================
-Miss                                     Test that can reach it
-=======================================  =====================================
-``chv_regs_q``: read-back of
-``CODE_N``, ``CODE_M``, ``JOB_BUDGET``,
-``JOB_MISC``, ``JOB_SEED``,              a write and read-back of every RW
-``SYND_TIMEOUT`` and ``IRQ_ENABLE``      register in ``errors_basic``
-``chv_bt``: ``ST_RESULT`` waiting for    none known, because ``chv_bt``
-``res_ready``                            leaves ``ST_SEND`` only after
-                                         ``result_done``
-``chv_bt_search``: ``S_POP`` with        a search pop while ``stop`` is high
-``stop`` high and no outcome             in ``search_random``
-``chv_vnu``: forcing from a prior        ``search_random`` with priors written
-written as -32                           as -32 on forced variables
-``stalled_x_aborted``                    ``abort_decoding`` with ``m_axis``
-                                         stalled during the correction
-``drained_x_one``, ``drained_x_more``    stray packets of one beat and of
-                                         three or more beats
-``missing_x_one``, ``missing_x_more``    ``SYND_MISSING`` on codes with one
-                                         and with three or more syndrome beats
-=======================================  =====================================
+The two branch arms that no run takes are listed below. Neither is
+excluded.
+
+==============================================  ==============================
+Branch arm                                      Note
+==============================================  ==============================
+``chv_bt.v``, ``ST_RESULT`` with ``res_ready``  not known to be reachable,
+low                                             because ``chv_bt`` leaves
+                                                ``ST_SEND`` only after
+                                                ``result_done``
+``chv_vnu.v``, forcing from a prior written     a forced variable whose prior
+as -32                                          was written as -32
+==============================================  ==============================
 
 Mutation testing
 ----------------

@@ -9,6 +9,14 @@
 `define CHV_LANES 16
 `define CHV_SNAPSHOTS 2
 `define CHV_W_MAX 512
+`elsif CHV_REDUCED
+// large datapath on the small limits, for layout only
+`define CHV_N_MAX 1024
+`define CHV_M_MAX 512
+`define CHV_E_MAX 4096
+`define CHV_LANES 64
+`define CHV_SNAPSHOTS 4
+`define CHV_W_MAX 80
 `else
 `define CHV_N_MAX 4096
 `define CHV_M_MAX 2048
@@ -144,10 +152,10 @@
 // fixed cycles of the cycle bound: IC = 2W + IC_FIXED, final pass and decision W + FINAL_FIXED
 `ifdef CHV_SMALL
 `define CHV_IC_FIXED 24
-`define CHV_FINAL_FIXED 23
+`define CHV_FINAL_FIXED 24
 `else
 `define CHV_IC_FIXED 26
-`define CHV_FINAL_FIXED 25
+`define CHV_FINAL_FIXED 26
 `endif
 `define CHV_RC_FIXED 4
 

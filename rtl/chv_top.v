@@ -197,7 +197,7 @@ module chv_top #(
 
   // messages between the variable and check units
   wire [  LANES*`CHV_MSG_W-1:0] rd_r_old;
-  wire [  LANES*`CHV_MSG_W-1:0] sc_msg;
+  wire [    LANES*`CHV_Q_W-1:0] sc_q;
   wire [  LANES*`CHV_MSG_W-1:0] wb_r_new;
   wire [               CPW-1:0] rd_desc_synd;
 
@@ -408,6 +408,8 @@ module chv_top #(
       .job_norm      (job_norm),
       .pipe_adv_front(pipe_adv_front),
       .pipe_adv_back (pipe_adv_back),
+      .is_valid      (is_valid),
+      .is_row        (is_row),
       .de_valid      (de_valid),
       .de_row        (de_row),
       .de_lane_valid (de_lane_valid),
@@ -422,7 +424,7 @@ module chv_top #(
       .rd_desc_synd  (rd_desc_synd),
       .rd_r_old      (rd_r_old),
       .sc_valid      (sc_valid),
-      .sc_msg        (sc_msg),
+      .sc_q          (sc_q),
       .wb_valid      (wb_valid),
       .wb_row        (wb_row),
       .wb_parity     (wb_parity),
@@ -459,7 +461,7 @@ module chv_top #(
       .force_var     (force_var),
       .force_prior   (force_prior),
       .sc_valid      (sc_valid),
-      .sc_msg        (sc_msg),
+      .sc_q          (sc_q),
       .wb_valid      (wb_valid),
       .wb_parity     (wb_parity),
       .wb_r_new      (wb_r_new),

@@ -13,8 +13,6 @@ package chv_tb_pkg;
   localparam int MAX_WEIGHT = `CHV_MAX_WEIGHT;
   localparam int MSG_MAX = `CHV_MSG_MAX;
   localparam int POST_MAX = `CHV_POST_MAX;
-  localparam int IC_FIXED = `CHV_IC_FIXED;
-  localparam int RC_FIXED = `CHV_RC_FIXED;
   localparam int JOBQ_DEPTH = `CHV_JOBQ_DEPTH;
   localparam int COMPLQ_DEPTH = `CHV_COMPLQ_DEPTH;
 
@@ -63,9 +61,11 @@ package chv_tb_pkg;
     endfunction
   endclass
 
+  `include "chv_arith.svh"
   `include "chv_code.svh"
   `include "chv_txn.svh"
   `include "chv_model.svh"
+  `include "chv_restore.svh"
   `include "chv_gen.svh"
   `include "chv_selftest.svh"
   `include "chv_drivers.svh"
@@ -74,5 +74,6 @@ package chv_tb_pkg;
   `include "chv_directed_search.svh"
   `include "chv_directed_ports.svh"
   `include "chv_tests_search.svh"
+  `include "chv_directed_exact.svh"
 
 endpackage

@@ -13,6 +13,7 @@ module tb_cnu;
   localparam int ROW_W = $clog2(W_MAX);
   localparam int POS_W = `CHV_POS_W;
   localparam int MSG_W = `CHV_MSG_W;
+  localparam int Q_W = `CHV_Q_W;
   localparam int MSG_MAX = `CHV_MSG_MAX;
   localparam int POST_MAX = `CHV_POST_MAX;
   localparam int MAX_WEIGHT = `CHV_MAX_WEIGHT;
@@ -47,6 +48,7 @@ module tb_cnu;
     int sweep;
     int r_old[LANES];
     int msg[LANES];
+    int q[LANES];
     int r_new[LANES];
   } flight_t;
 
@@ -55,6 +57,8 @@ module tb_cnu;
   logic [             1:0] job_norm = '0;
   logic                    pipe_adv_front = 1'b0;
   logic                    pipe_adv_back = 1'b0;
+  logic                    is_valid = 1'b0;
+  logic [       ROW_W-1:0] is_row = '0;
   logic                    de_valid = 1'b0;
   logic [       ROW_W-1:0] de_row = '0;
   logic [       LANES-1:0] de_lane_valid = '0;
@@ -67,7 +71,7 @@ module tb_cnu;
   logic [         CPW-1:0] rd_desc_synd = '0;
   wire  [ LANES*MSG_W-1:0] rd_r_old;
   logic                    sc_valid = 1'b0;
-  logic [ LANES*MSG_W-1:0] sc_msg = '0;
+  logic [   LANES*Q_W-1:0] sc_q = '0;
   logic                    wb_valid = 1'b0;
   logic [       ROW_W-1:0] wb_row = '0;
   logic                    wb_parity = 1'b0;
@@ -88,6 +92,8 @@ module tb_cnu;
       .job_norm      (job_norm),
       .pipe_adv_front(pipe_adv_front),
       .pipe_adv_back (pipe_adv_back),
+      .is_valid      (is_valid),
+      .is_row        (is_row),
       .de_valid      (de_valid),
       .de_row        (de_row),
       .de_lane_valid (de_lane_valid),
@@ -102,7 +108,7 @@ module tb_cnu;
       .rd_desc_synd  (rd_desc_synd),
       .rd_r_old      (rd_r_old),
       .sc_valid      (sc_valid),
-      .sc_msg        (sc_msg),
+      .sc_q          (sc_q),
       .wb_valid      (wb_valid),
       .wb_row        (wb_row),
       .wb_parity     (wb_parity),
@@ -119,6 +125,7 @@ module tb_cnu;
   int      vars_used;
   int      norm_code;
   flight_t issue                      [$ ];
+  flight_t issued;
   flight_t de;
   flight_t rd;
   flight_t sc;
@@ -140,6 +147,7 @@ module tb_cnu;
   int      lanes_checked = 0;
   int      forwards_while_stalled = 0;
   int      rereads_same_cycle = 0;
+  int      is_reads_on_write = 0;
   int      de_reads_on_write = 0;
   int      weight_one_checks = 0;
   int      stalls = 0;
@@ -148,22 +156,7 @@ module tb_cnu;
   int      small_tables = 0;
   int      norms_seen = 0;
 
-  function automatic int sat6(int x);
-    return (x > MSG_MAX) ? MSG_MAX : (x < -MSG_MAX) ? -MSG_MAX : x;
-  endfunction
-
-  function automatic int sat8(int x);
-    return (x > POST_MAX) ? POST_MAX : (x < -POST_MAX) ? -POST_MAX : x;
-  endfunction
-
-  function automatic int normalize(int code, int magnitude);
-    case (code)
-      0: return magnitude;
-      1: return magnitude - (magnitude >> 3);
-      2: return magnitude - (magnitude >> 2);
-      default: return (magnitude >> 1) + (magnitude >> 3);
-    endcase
-  endfunction
+  `include "chv_arith.svh"
 
   function automatic int lane_message(logic [LANES*MSG_W-1:0] bus, int lane);
     return int'($signed(bus[lane*MSG_W+:MSG_W]));
@@ -274,6 +267,7 @@ module tb_cnu;
     for (int slot = 0; slot < LANES; slot++) begin
       entry.r_old[slot] = 0;
       entry.msg[slot]   = $urandom_range(62) - MSG_MAX;
+      entry.q[slot]     = $urandom_range(2 * (POST_MAX + MSG_MAX)) - POST_MAX - MSG_MAX;
       entry.r_new[slot] = 0;
     end
 
@@ -295,7 +289,8 @@ module tb_cnu;
       for (int j = 0; j < row.weight[d]; j++) begin
         lane = row.start[d] + j;
         q[lane] = post[row.var_index[lane]] - entry.r_old[lane];
-        entry.msg[lane] = sat6(q[lane]);
+        entry.q[lane] = q[lane];
+        entry.msg[lane] = chv_sat6(q[lane]);
         magnitude = (entry.msg[lane] < 0) ? -entry.msg[lane] : entry.msg[lane];
         sign_all ^= entry.msg[lane] < 0;
         if (magnitude < min1) begin
@@ -310,8 +305,8 @@ module tb_cnu;
       end
       if (row.weight[d] == 1) weight_one_checks++;
 
-      min1n = normalize(norm_code, min1);
-      min2n = normalize(norm_code, min2);
+      min1n = chv_normalize(norm_code, min1);
+      min2n = chv_normalize(norm_code, min2);
       check_state[entry.row].min1n[d] = min1n;
       check_state[entry.row].min2n[d] = min2n;
       check_state[entry.row].pos[d] = position;
@@ -320,7 +315,7 @@ module tb_cnu;
         check_state[entry.row].sign[lane] = sign_all ^ (entry.msg[lane] < 0);
         entry.r_new[lane] = (j == position) ? min2n : min1n;
         if (check_state[entry.row].sign[lane]) entry.r_new[lane] = -entry.r_new[lane];
-        post[row.var_index[lane]] = sat8(q[lane] + entry.r_new[lane]);
+        post[row.var_index[lane]] = chv_sat8(q[lane] + entry.r_new[lane]);
       end
     end
   endtask
@@ -343,6 +338,8 @@ module tb_cnu;
   endfunction
 
   task automatic drive();
+    is_valid      = issued.valid;
+    is_row        = issued.valid ? issued.row : $urandom();
     de_valid      = de.valid;
     de_row        = de.valid ? de.row : $urandom();
     de_lane_valid = '0;
@@ -375,9 +372,8 @@ module tb_cnu;
 
     sc_valid = sc.valid;
     for (int lane = 0; lane < LANES; lane++) begin
-      if (sc.valid && !sc.parity && lane < rows[sc.row].slots)
-        sc_msg[lane*MSG_W+:MSG_W] = sc.msg[lane];
-      else sc_msg[lane*MSG_W+:MSG_W] = $urandom_range(62) - MSG_MAX;
+      if (sc.valid && !sc.parity && lane < rows[sc.row].slots) sc_q[lane*Q_W+:Q_W] = sc.q[lane];
+      else sc_q[lane*Q_W+:Q_W] = $urandom_range(2 * (POST_MAX + MSG_MAX)) - POST_MAX - MSG_MAX;
     end
 
     wb_valid  = wb.valid;
@@ -410,7 +406,7 @@ module tb_cnu;
   endtask
 
   function automatic bit pipeline_busy();
-    return rd.valid || sc.valid || wb.valid || pa.valid;
+    return de.valid || rd.valid || sc.valid || wb.valid || pa.valid;
   endfunction
 
   function automatic flight_t next_issue();
@@ -467,6 +463,7 @@ module tb_cnu;
       check_rd();
     end
     if (rd.valid && !pipe_adv_front && writing && wb.row == rd.row) forwards_while_stalled++;
+    if (issued.valid && writing && issued.row == wb.row) is_reads_on_write++;
     if (de.valid && writing && de.row == wb.row) de_reads_on_write++;
     if (wb.valid && !wb.parity) check_wb();
 
@@ -487,9 +484,11 @@ module tb_cnu;
         pending[rows[rd.row].var_index[lane]] = 1;
       end
       rd = de;
-      de = next_issue();
+      de = issued;
+      issued = next_issue();
     end
     if (dropping) begin
+      issued = bubble();
       de = bubble();
       rd = bubble();
       sc = bubble();
@@ -501,7 +500,7 @@ module tb_cnu;
   endtask
 
   task automatic run_until_idle();
-    while (issue.size() != 0 || de.valid || pipeline_busy()) step();
+    while (issue.size() != 0 || issued.valid || pipeline_busy()) step();
     step();
   endtask
 
@@ -569,11 +568,12 @@ module tb_cnu;
 
     if (!$value$plusargs("SEED=%d", seed_value)) seed_value = 1;
     process::self().srandom(seed_value);
-    de   = bubble();
-    rd   = bubble();
-    sc   = bubble();
-    wb   = bubble();
-    pa   = bubble();
+    issued = bubble();
+    de = bubble();
+    rd = bubble();
+    sc = bubble();
+    wb = bubble();
+    pa = bubble();
     rows = new[1];
     build_table(1, LANES, 0, 0);
 
@@ -585,19 +585,20 @@ module tb_cnu;
     repeat (4) step();
 
     if (zero_rows == 0 || parity_rows == 0 || forwards_while_stalled == 0 || rereads_same_cycle == 0 ||
-        de_reads_on_write == 0 || weight_one_checks == 0 || stalls == 0 || holds == 0 ||
+        is_reads_on_write == 0 || de_reads_on_write == 0 || weight_one_checks == 0 || stalls == 0 || holds == 0 ||
         drops == 0 || small_tables == 0 || norms_seen != 15) begin
       $display(
-          "ERROR stimulus missed a case: zero %0d, parity %0d, rereads %0d/%0d, de reads %0d, weight one %0d, stalls %0d, holds %0d, drops %0d, small %0d, norms %b",
-          zero_rows, parity_rows, forwards_while_stalled, rereads_same_cycle, de_reads_on_write,
-          weight_one_checks, stalls, holds, drops, small_tables, norms_seen[3:0]);
+          "ERROR stimulus missed a case: zero %0d, parity %0d, rereads %0d/%0d, is reads %0d, de writes %0d, weight one %0d, stalls %0d, holds %0d, drops %0d, small %0d, norms %b",
+          zero_rows, parity_rows, forwards_while_stalled, rereads_same_cycle, is_reads_on_write,
+          de_reads_on_write, weight_one_checks, stalls, holds, drops, small_tables,
+          norms_seen[3:0]);
       errors++;
     end
 
     $display(
-        "rows %0d (first sweep %0d, parity %0d), lanes compared %0d, rereads while stalled %0d, same cycle %0d, reads on a write %0d, stalls %0d, holds %0d, drops %0d",
+        "rows %0d (first sweep %0d, parity %0d), lanes compared %0d, rereads while stalled %0d, same cycle %0d, reads on a write %0d, writes in DE %0d, stalls %0d, holds %0d, drops %0d",
         rows_checked, zero_rows, parity_rows, lanes_checked, forwards_while_stalled,
-        rereads_same_cycle, de_reads_on_write, stalls, holds, drops);
+        rereads_same_cycle, is_reads_on_write, de_reads_on_write, stalls, holds, drops);
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
     $finish;

@@ -1,0 +1,2 @@
++define+CHV_REDUCED
+-f rtl/chv_large.f
