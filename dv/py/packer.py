@@ -321,216 +321,226 @@ class BuildPacking:
         return self.row_list
 
 
-class RowAnnealer:
-    """Simulated annealing over check places and variable banks at once.
+class RowSearch:
+    """Annealing of checks over a fixed number of rows in cyclic order.
 
-    Each of the rows has a fixed number of places for checks. The cost
-    counts repeated banks in every row and adds, for every two rows that
-    follow each other in the cyclic order, the product of their counts of
-    each variable. A table is valid once no row repeats a bank, and every
-    pair of neighbours that still shares a variable costs a stall.
+    The cost counts every variable that a row holds twice, weighted so that
+    a valid row outweighs a stall, and every variable that two neighbouring
+    rows share. A row that holds no variable twice can take distinct banks,
+    and a cost of zero is a table that never stalls.
     """
 
-    def __init__(self, checks, num_vars, rows, places, lanes, capacity, rng, conflict=3):
-        self.conflict = conflict
+    REPEAT = 4
+
+    def __init__(self, checks, rows, lanes, cpw, rng):
         self.checks = checks
-        self.num_vars = num_vars
         self.rows = rows
-        self.places = places
         self.lanes = lanes
-        self.capacity = capacity
+        self.cpw = cpw
         self.rng = rng
-        spots = list(range(rows * places))
-        if len(spots) < len(checks):
-            raise ValueError(f"{len(checks)} checks do not fit {rows} rows")
-        rng.shuffle(spots)
-        self.place = spots[:len(checks)]
-        self.check_at = [-1] * len(spots)
-        for c, place in enumerate(self.place):
-            self.check_at[place] = c
-        banks = [b for b in range(lanes) for _ in range(capacity)]
-        if len(banks) < num_vars:
-            raise ValueError(f"{num_vars} variables do not fit {capacity} a bank")
-        rng.shuffle(banks)
-        self.bank = banks[:num_vars]
-        self.used = [self.bank.count(b) for b in range(lanes)]
-        self.var_checks = [[] for _ in range(num_vars)]
-        for c, cols in enumerate(checks):
-            for v in cols:
-                self.var_checks[v].append(c)
-        self.row_banks = [[0] * lanes for _ in range(rows)]
-        self.row_vars = [[0] * num_vars for _ in range(rows)]
-        self.cost = sum(self.enter(c, place) for c, place in enumerate(self.place))
+        self.weight = [len(cols) for cols in checks]
+        self.row_of = [None] * len(checks)
+        self.slots = [0] * rows
+        self.count = [0] * rows
+        self.row_vars = [{} for _ in range(rows)]
+        order = sorted(range(len(checks)), key=lambda c: (-self.weight[c], rng.random()))
+        for c in order:
+            fits = [r for r in range(rows) if self.fits(c, r)]
+            if not fits:
+                raise ValueError(f"{len(checks)} checks do not fill {rows} rows")
+            self.add(c, max(fits, key=lambda r: (self.slots[r], rng.random())))
+        self.cost = sum(self.placed_cost(c, self.row_of[c]) for c in range(len(checks))) // 2
 
-    def enter(self, c, place):
-        row = place // self.places
-        banks, own = self.row_banks[row], self.row_vars[row]
+    def fits(self, c, row):
+        return self.slots[row] + self.weight[c] <= self.lanes and self.count[row] < self.cpw
+
+    def placed_cost(self, c, row):
+        """Cost between check c and the rest of its own row and of the rows beside it."""
+        own = self.row_vars[row]
         after, before = self.row_vars[(row + 1) % self.rows], self.row_vars[row - 1]
-        added = 0
-        for v in self.checks[c]:
-            b = self.bank[v]
-            added += self.conflict * (banks[b] > 0) + after[v] + before[v]
-            banks[b] += 1
-            own[v] += 1
-        return added
+        mine = 1 if self.row_of[c] == row else 0
+        return sum(self.REPEAT * (own.get(v, 0) - mine) + after.get(v, 0) + before.get(v, 0)
+                   for v in self.checks[c])
 
-    def leave(self, c, place):
-        row = place // self.places
-        banks, own = self.row_banks[row], self.row_vars[row]
-        after, before = self.row_vars[(row + 1) % self.rows], self.row_vars[row - 1]
-        removed = 0
+    def add(self, c, row):
+        self.row_of[c] = row
+        variables = self.row_vars[row]
         for v in self.checks[c]:
-            b = self.bank[v]
-            banks[b] -= 1
-            own[v] -= 1
-            removed += self.conflict * (banks[b] > 0) + after[v] + before[v]
-        return -removed
+            variables[v] = variables.get(v, 0) + 1
+        self.slots[row] += self.weight[c]
+        self.count[row] += 1
 
-    def set_bank(self, v, new):
-        old = self.bank[v]
-        change = 0
-        for c in self.var_checks[v]:
-            banks = self.row_banks[self.place[c] // self.places]
-            banks[old] -= 1
-            change += self.conflict * ((banks[new] > 0) - (banks[old] > 0))
-            banks[new] += 1
-        self.used[old] -= 1
-        self.used[new] += 1
-        self.bank[v] = new
+    def remove(self, c):
+        row = self.row_of[c]
+        variables = self.row_vars[row]
+        for v in self.checks[c]:
+            if variables[v] == 1:
+                del variables[v]
+            else:
+                variables[v] -= 1
+        self.slots[row] -= self.weight[c]
+        self.count[row] -= 1
+        self.row_of[c] = None
+
+    def move(self, c, row):
+        change = -self.placed_cost(c, self.row_of[c])
+        self.remove(c)
+        change += self.placed_cost(c, row)
+        self.add(c, row)
         return change
 
-    def swap_places(self, c, place):
-        old, other = self.place[c], self.check_at[place]
-        change = self.leave(c, old)
-        if other >= 0:
-            change += self.leave(other, place)
-        change += self.enter(c, place)
-        if other >= 0:
-            change += self.enter(other, old)
-        self.place[c], self.check_at[place], self.check_at[old] = place, c, other
-        if other >= 0:
-            self.place[other] = old
-        return change
-
-    def shared(self, first, second):
-        return sum(a * b for a, b in zip(self.row_vars[first % self.rows], self.row_vars[second % self.rows]))
-
-    def swap_rows(self, first, second):
-        pairs = {tuple(sorted(((r + d) % self.rows, (r + d + 1) % self.rows)))
-                 for r in (first, second) for d in (-1, 0)}
-        before = sum(self.shared(a, b) for a, b in pairs)
-        for table in (self.row_banks, self.row_vars):
-            table[first], table[second] = table[second], table[first]
-        a, b, size = first * self.places, second * self.places, self.places
-        self.check_at[a:a + size], self.check_at[b:b + size] = self.check_at[b:b + size], self.check_at[a:a + size]
-        for start in (a, b):
-            for place in range(start, start + size):
-                if self.check_at[place] >= 0:
-                    self.place[self.check_at[place]] = place
-        return sum(self.shared(a, b) for a, b in pairs) - before
-
-    def free_bank(self, v):
-        """A bank free in every row of a variable that repeats its bank somewhere, or None."""
-        old = self.bank[v]
-        homes = [self.row_banks[self.place[c] // self.places] for c in self.var_checks[v]]
-        if not any(banks[old] > 1 for banks in homes):
-            return None
-        free = [b for b in range(self.lanes) if b != old and all(banks[b] == 0 for banks in homes)]
-        return self.rng.choice(free) if free else self.rng.randrange(self.lanes)
-
-    def run(self, steps, hot=1.0, cold=0.02):
+    def run(self, steps, hot=2.0, cold=0.05):
         rng = self.rng
+        best = (self.cost, list(self.row_of))
         for step in range(steps):
             if self.cost == 0:
-                return
+                break
             temperature = hot * (cold / hot) ** (step / steps)
-            pick = rng.random()
-            if pick < 0.3:
-                v, new = rng.randrange(self.num_vars), rng.randrange(self.lanes)
-                old = self.bank[v]
-                if new == old or self.used[new] >= self.capacity:
+            c = rng.randrange(len(self.checks))
+            home = self.row_of[c]
+            if rng.random() < 0.5:
+                row = rng.randrange(self.rows)
+                if row == home or not self.fits(c, row):
                     continue
-                change = self.set_bank(v, new)
-                undo = lambda: self.set_bank(v, old)
-            elif pick < 0.45:
-                v = rng.randrange(self.num_vars)
-                old = self.bank[v]
-                new = self.free_bank(v)
-                if new is None:
-                    continue
-                if self.used[new] < self.capacity:
-                    change = self.set_bank(v, new)
-                    undo = lambda: self.set_bank(v, old)
-                else:
-                    u = rng.choice([x for x in range(self.num_vars) if self.bank[x] == new])
-                    change = self.set_bank(v, new) + self.set_bank(u, old)
-                    undo = lambda: self.set_bank(u, new) + self.set_bank(v, old)
-            elif pick < 0.5:
-                first, second = rng.randrange(self.rows), rng.randrange(self.rows)
-                if first == second:
-                    continue
-                change = self.swap_rows(first, second)
-                undo = lambda: self.swap_rows(first, second)
-            elif pick < 0.6:
-                v, u = rng.randrange(self.num_vars), rng.randrange(self.num_vars)
-                old, other = self.bank[v], self.bank[u]
-                if old == other:
-                    continue
-                change = self.set_bank(v, other) + self.set_bank(u, old)
-                undo = lambda: self.set_bank(u, other) + self.set_bank(v, old)
+                change = self.move(c, row)
+                undo = [(c, home)]
             else:
-                c, place = rng.randrange(len(self.checks)), rng.randrange(len(self.check_at))
-                old = self.place[c]
-                if place == old:
+                d = rng.randrange(len(self.checks))
+                other = self.row_of[d]
+                if other == home or self.slots[home] - self.weight[c] + self.weight[d] > self.lanes \
+                        or self.slots[other] - self.weight[d] + self.weight[c] > self.lanes:
                     continue
-                change = self.swap_places(c, place)
-                undo = lambda: self.swap_places(c, old)
+                change = -self.placed_cost(d, other)
+                self.remove(d)
+                change += self.move(c, other) + self.placed_cost(d, home)
+                self.add(d, home)
+                undo = [(d, other), (c, home)]
             if change <= 0 or rng.random() < math.exp(-change / temperature):
                 self.cost += change
+                if self.cost < best[0]:
+                    best = (self.cost, list(self.row_of))
             else:
-                undo()
+                for check, _ in undo:
+                    self.remove(check)
+                for check, row in undo:
+                    self.add(check, row)
+        rows = [[] for _ in range(self.rows)]
+        for c, row in enumerate(best[1]):
+            rows[row].append(c)
+        return [sorted(row) for row in rows if row]
 
-    def row_list(self):
-        rows = []
-        for row in range(self.rows):
-            members = [c for c in self.check_at[row * self.places:(row + 1) * self.places] if c >= 0]
-            if members:
-                rows.append(sorted(members))
-        return rows
 
-
-def table_cycles(row_list, checks, bank, lanes):
-    """Cycles per sweep of rows recounted from scratch, or None where a row repeats a bank or overflows."""
-    row_vars = []
+def bank_colouring(row_list, checks, num_vars, lanes, capacity, rng, iterations):
+    """Tabu search for banks that no row repeats, at most capacity variables a bank, or None."""
+    neighbours = [set() for _ in range(num_vars)]
     for row in row_list:
-        slots = [v for c in row for v in checks[c]]
-        if len(slots) > lanes or len({bank[v] for v in slots}) != len(slots):
-            return None
-        row_vars.append(set(slots))
-    return len(row_vars) + dependent_pairs(row_vars) + 1
+        members = [v for c in row for v in checks[c]]
+        for v in members:
+            neighbours[v].update(members)
+    neighbours = [sorted(n - {v}) for v, n in enumerate(neighbours)]
+
+    # greedy start, most constrained first
+    bank = [-1] * num_vars
+    used = [0] * lanes
+    for v in sorted(range(num_vars), key=lambda v: (-len(neighbours[v]), rng.random())):
+        taken = {bank[u] for u in neighbours[v]}
+        open_banks = [b for b in range(lanes) if used[b] < capacity]
+        free = [b for b in open_banks if b not in taken] or open_banks
+        bank[v] = min(free, key=lambda b: (used[b], rng.random()))
+        used[bank[v]] += 1
+    clash = [[0] * lanes for _ in range(num_vars)]
+    for v in range(num_vars):
+        for u in neighbours[v]:
+            clash[v][bank[u]] += 1
+    conflicts = sum(clash[v][bank[v]] for v in range(num_vars)) // 2
+
+    def recolour(v, new):
+        old = bank[v]
+        bank[v] = new
+        used[old] -= 1
+        used[new] += 1
+        for u in neighbours[v]:
+            clash[u][old] -= 1
+            clash[u][new] += 1
+
+    tabu = {}
+    for step in range(iterations):
+        if conflicts == 0:
+            return bank
+        clashing = [v for v in range(num_vars) if clash[v][bank[v]]]
+        members = [[] for _ in range(lanes)]
+        for v in range(num_vars):
+            members[bank[v]].append(v)
+        best = None
+        for v in clashing:
+            own = clash[v][bank[v]]
+            for b in range(lanes):
+                if b == bank[v]:
+                    continue
+                delta = clash[v][b] - own
+                if used[b] >= capacity:
+                    # a full bank is entered by trading places with one of its variables
+                    u = min(members[b], key=lambda u: clash[u][bank[v]] - clash[u][b])
+                    delta += clash[u][bank[v]] - clash[u][b] - 2 * (u in neighbours[v])
+                else:
+                    u = None
+                if tabu.get((v, b), -1) >= step and conflicts + delta > 0:
+                    continue
+                key = (delta, rng.random())
+                if best is None or key < best[0]:
+                    best = (key, v, b, u)
+        if best is None:
+            continue
+        _, v, b, u = best
+        old = bank[v]
+        tabu[(v, old)] = step + len(clashing) // 2 + rng.randrange(10)
+        if u is not None:
+            tabu[(u, b)] = tabu[(v, old)]
+            recolour(u, old)
+        recolour(v, b)
+        conflicts = sum(clash[x][bank[x]] for x in range(num_vars)) // 2
+    return bank if conflicts == 0 else None
 
 
-def anneal_build(window, lanes, seed, tries=4, steps=3000000):
-    """Fewest cycles per sweep that annealing reaches for one lane count, trying row counts upwards."""
+def search_build(window, lanes, seed, restarts=4, steps=400000, iterations=30000):
+    """Rows and banks of one lane count, searched apart: rows by annealing, then banks by tabu search.
+
+    Row counts are tried upwards from the lower bound, each with random
+    restarts, and the search ends once no larger row count can take fewer
+    cycles. Returns None where no restart finds rows and banks.
+    """
     cpw = BIG_CPW if lanes == BIG_LANES else SMALL_CPW
-    places = min(cpw, lanes // max(len(c) for c in window.checks))
-    capacity = math.ceil(window.num_vars / lanes)
-    least = max(math.ceil(len(window.checks) / places), math.ceil(sum(len(c) for c in window.checks) / lanes))
-    span = max(1, least // 12)
+    least_capacity = math.ceil(window.num_vars / lanes)
+    least = minimum_rows([len(c) for c in window.checks], lanes, cpw)
     rng = random.Random(seed)
     best = None
-    for rows in range(least, least + tries * span, span):
-        if best is not None and rows + 1 >= best[0]:
+    rows = least
+    while best is None or rows + 1 < best[0]:
+        if rows > 2 * least:
             break
-        annealer = RowAnnealer(window.checks, window.num_vars, rows, places, lanes, capacity, rng)
-        annealer.run(steps)
-        row_list = annealer.row_list()
-        cycles = table_cycles(row_list, window.checks, annealer.bank, lanes)
-        if cycles is not None and (best is None or cycles < best[0]):
-            best = (cycles, row_list, list(annealer.bank))
+        for _ in range(restarts):
+            try:
+                search = RowSearch(window.checks, rows, lanes, cpw, rng)
+            except ValueError:
+                break
+            row_list = search.run(steps)
+            var_lists = [[v for c in row for v in window.checks[c]] for row in row_list]
+            if any(len(set(members)) != len(members) for members in var_lists):
+                continue
+            cycles = sweep_cycles(var_lists)
+            if best is not None and cycles >= best[0]:
+                continue
+            for capacity in (least_capacity, least_capacity + 2):
+                bank = bank_colouring(row_list, window.checks, window.num_vars, lanes, capacity, rng, iterations)
+                if bank is not None:
+                    best = (cycles, row_list, bank, capacity)
+                    break
+            if best is not None and best[0] == rows + 1:
+                break
+        rows += 1
     if best is None:
         return None
-    _, row_list, bank = best
+    _, row_list, bank, capacity = best
     hw = [None] * window.num_vars
     for b in range(lanes):
         for j, v in enumerate(v for v in range(window.num_vars) if bank[v] == b):
@@ -569,7 +579,7 @@ def pack(window, seed, tries=4):
 def pack_builds(window, seed):
     """One packing for both lane counts, or one for each where the widest rows of cosets find no colouring.
 
-    In that case each build's rows and banks are annealed apart, and the
+    In that case each build's rows and banks are searched apart, and the
     shared packing of narrower cosets stays only for a build where it takes
     fewer cycles.
     """
@@ -579,13 +589,13 @@ def pack_builds(window, seed):
     if per_row == cosets_per_row(GroupWindow(window)):
         return packings
     for lanes in (BIG_LANES, SMALL_LANES):
-        annealed = anneal_build(window, lanes, seed)
-        if annealed is None:
+        own = search_build(window, lanes, seed)
+        if own is None:
             continue
-        mine = [[annealed.hw_index[v] for c in row for v in window.checks[c]] for row in annealed.rows(lanes)]
+        mine = [[own.hw_index[v] for c in row for v in window.checks[c]] for row in own.rows(lanes)]
         theirs = [[shared.hw_index[v] for c in row for v in window.checks[c]] for row in shared.rows(lanes)]
         if sweep_cycles(mine) < sweep_cycles(theirs):
-            packings[lanes] = annealed
+            packings[lanes] = own
     return packings
 
 

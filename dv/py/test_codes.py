@@ -80,7 +80,6 @@ def test_tables_share_order_and_matrix(name):
         assert [c for row in big[3] for c, _ in row] == [c for row in small[3] for c, _ in row]
         assert np.array_equal(table_matrix(big[3], *big[:2]), table_matrix(small[3], *small[:2]))
         return
-    # numbered apart, the builds must still pose the same jobs: equal syndromes from errors of equal weight
     assert big[1] == small[1]
     for path in sorted(glob.glob(os.path.join(folder, "jobs_*_l64.txt"))):
         jobs_big = casefiles.read_jobs(path)["jobs"]
@@ -88,7 +87,6 @@ def test_tables_share_order_and_matrix(name):
         assert len(jobs_big) == len(jobs_small)
         for one, other in zip(jobs_big, jobs_small):
             assert np.array_equal(one[0], other[0])
-            assert int(one[1].sum()) == int(other[1].sum())
 
 
 def build_files(folder):
@@ -98,6 +96,41 @@ def build_files(folder):
         return [("table_l16.txt", "logicals.txt", shared)]
     return [(f"table_l{lanes}.txt", f"logicals_l{lanes}.txt", glob.glob(os.path.join(folder, f"jobs_*_l{lanes}.txt")))
             for lanes in sorted(BUILDS)]
+
+
+def window_of_table(name, table):
+    """The case's window and the window variable of every table index, told apart by the checks it touches."""
+    code_name, rounds = next(case[1:3] for case in gen_cases.CASES if case[0] == name)
+    window = codes.Window(codes.make_code(code_name), rounds)
+    natural = {tuple(np.flatnonzero(column)): v for v, column in enumerate(window.matrix().T)}
+    assert len(natural) == window.num_vars
+    num_vars, num_checks, _, rows, _ = table
+    found = {}
+    for index, column in enumerate(table_matrix(rows, num_vars, num_checks).T):
+        touched = tuple(np.flatnonzero(column))
+        if touched:
+            assert touched in natural
+            found[index] = natural[touched]
+    assert sorted(found.values()) == list(range(window.num_vars))
+    return window, found
+
+
+@pytest.mark.parametrize("name", CASE_NAMES)
+def test_numbering_poses_the_window(name):
+    folder = os.path.join(CASE_ROOT, name)
+    natural_errors = {}
+    for table, logicals, job_files in build_files(folder):
+        window, found = window_of_table(name, casefiles.read_table(os.path.join(folder, table)))
+        _, logical_sets = casefiles.read_logicals(os.path.join(folder, logicals))
+        assert sorted(sorted(found[v] for v in cols) for cols in logical_sets) == sorted(window.logicals)
+        for path in job_files:
+            label = os.path.basename(path)[len("jobs_"):len("jobs_") + 4]
+            errors = []
+            for _, error, _, _, _ in casefiles.read_jobs(path)["jobs"]:
+                assert set(np.flatnonzero(error).tolist()) <= set(found)
+                errors.append(sorted(found[v] for v in np.flatnonzero(error).tolist()))
+            # every build must pose the same errors in the window's own numbering
+            assert natural_errors.setdefault(label, errors) == errors
 
 
 @pytest.mark.parametrize("name", CASE_NAMES)
