@@ -250,14 +250,15 @@ Bytes                                  Contents
 All fields are little endian. Descriptor bits not named are ignored. The
 table occupies bytes ``0x00000`` to ``W_MAX * 4 * LANES - 1``.
 
-The host may number variables freely below N, because the block ties a
-variable to nothing but its index: its bank, its prior byte and its
-correction bit. A host packer therefore picks the numbering that lets each
-row fill distinct banks, as a map from the code's own variables to indices
-below N. It writes the prior of each variable at its mapped index, and it
-reads the correction of each variable from the bit at its mapped index.
-Indices that no variable maps to appear in no slot, so they keep their prior
-and their correction bits are ignored.
+The block ties a variable to nothing but its index, which selects its bank
+(index mod ``LANES``), its prior byte and its correction bit. The host can
+therefore number the code's variables freely below N, and a host packer
+chooses the numbering so that the slots of every row fall in distinct banks.
+The host then writes the prior of each variable at its own index and reads
+its correction from the bit at that index. Indices that no variable takes
+appear in no slot. Note that the candidate ranking of the search breaks its
+last ties by variable index, so a different numbering can change the order
+of trials.
 
 Check pass
 ~~~~~~~~~~
