@@ -342,13 +342,21 @@ the jobs of each file. ``cases_plain`` writes
 The status is the header code in decimal and the correction is given as
 ``ceil(N/64)`` words of 16 hex digits, word w bit b being variable 64w+b.
 
-A case holds ``table_l64.txt`` and ``table_l16.txt``. Where both builds
-share one variable numbering, one ``logicals.txt`` and one
-``jobs_<label>.txt`` per rate serve both. Where the packer numbers the
-builds apart (bb72_r3), each build has its own ``logicals_l<lanes>.txt``
-and ``jobs_<label>_l<lanes>.txt``, with the same syndromes and the errors
-mapped to its numbering. The testbench and the rate scripts take the
-build's own files where they exist.
+A case holds ``table_l64.txt`` and ``table_l16.txt``. The generator
+numbers the variables of a bivariate-bicycle window by block colours, which
+gives both builds one numbering, and then one ``logicals.txt`` and one
+``jobs_<label>.txt`` per rate serve both. Where the colouring fails for rows
+of two cosets (bb72_r3), each build is packed on its own. An annealing places
+the checks in rows so that no row repeats a variable and no two neighbouring
+rows share one, and a tabu search then gives each variable a bank that none
+of its rows repeats. Row counts are tried upwards from the lower bound, with
+four random restarts each. Such a case has ``logicals_l<lanes>.txt`` and
+``jobs_<label>_l<lanes>.txt`` for each build, with the same syndromes and
+the errors in the build's own numbering. The testbench and the rate scripts
+take the build's own files where they exist. ``dv/py/test_codes.py`` maps
+every table column back to a window variable by the checks it touches, and
+requires the logicals and the errors of every build to name the same window
+variables.
 
 Directed tests
 ~~~~~~~~~~~~~~
