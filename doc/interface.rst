@@ -250,6 +250,16 @@ Bytes                                  Contents
 All fields are little endian. Descriptor bits not named are ignored. The
 table occupies bytes ``0x00000`` to ``W_MAX * 4 * LANES - 1``.
 
+The block ties a variable to nothing but its index, which selects its bank
+(index mod ``LANES``), its prior byte and its correction bit. The host can
+therefore number the code's variables freely below N, and a host packer
+chooses the numbering so that the slots of every row fall in distinct banks.
+The host then writes the prior of each variable at its own index and reads
+its correction from the bit at that index. Indices that no variable takes
+appear in no slot. Note that the candidate ranking of the search breaks its
+last ties by variable index, so a different numbering can change the order
+of trials.
+
 Check pass
 ~~~~~~~~~~
 

@@ -383,6 +383,22 @@ the jobs of each file. ``cases_plain`` writes
 The status is the header code in decimal and the correction is given as
 ``ceil(N/64)`` words of 16 hex digits, word w bit b being variable 64w+b.
 
+A case holds ``table_l64.txt`` and ``table_l16.txt``. The generator
+numbers the variables of a bivariate-bicycle window by block colours, which
+gives both builds one numbering, and then one ``logicals.txt`` and one
+``jobs_<label>.txt`` per rate serve both. Where the colouring fails for rows
+of two cosets (bb72_r3), each build is packed on its own. An annealing places
+the checks in rows so that no row repeats a variable and no two neighbouring
+rows share one, and a tabu search then gives each variable a bank that none
+of its rows repeats. Row counts are tried upwards from the lower bound, with
+four random restarts each. Such a case has ``logicals_l<lanes>.txt`` and
+``jobs_<label>_l<lanes>.txt`` for each build, with the same syndromes and
+the errors in the build's own numbering. The testbench and the rate scripts
+take the build's own files where they exist. ``dv/py/test_codes.py`` maps
+every table column back to a window variable by the checks it touches, and
+requires the logicals and the errors of every build to name the same window
+variables.
+
 Directed tests
 ~~~~~~~~~~~~~~
 
@@ -866,8 +882,8 @@ maximum iterations     from the jobs file
 normalization          from the jobs file
 =====================  ====================================================
 
-``dv/py/search_rate.py`` reads the table, the jobs file, ``logicals.txt``
-beside it and both results files. A job fails plain BP when the correction
+``dv/py/search_rate.py`` reads the table, the jobs file, the logicals of
+the table's build beside it and both results files. A job fails plain BP when the correction
 of its search-off result does not satisfy H e = s. A job counts as a logical
 failure when its correction does not satisfy the syndrome or when the
 residual error has odd overlap with one of the logicals, as in

@@ -306,12 +306,255 @@ def sub_rows(group, row):
     return [[c] for coset in row for c in group.coset_checks[coset]]
 
 
+class BuildPacking:
+    """Variable numbering and rows of one lane count, for a window packed for each build apart."""
+
+    def __init__(self, hw_index, row_list, num_vars, lanes):
+        self.hw_index = hw_index
+        self.row_list = row_list
+        self.num_vars = num_vars
+        self.lanes = lanes
+
+    def rows(self, lanes):
+        if lanes != self.lanes:
+            raise ValueError(f"packed for {self.lanes} lanes, not {lanes}")
+        return self.row_list
+
+
+class RowSearch:
+    """Annealing of checks over a fixed number of rows in cyclic order.
+
+    The cost counts every variable that a row holds twice, weighted so that
+    a valid row outweighs a stall, and every variable that two neighbouring
+    rows share. A row that holds no variable twice can take distinct banks,
+    and a cost of zero is a table that never stalls.
+    """
+
+    REPEAT = 4
+
+    def __init__(self, checks, rows, lanes, cpw, rng):
+        self.checks = checks
+        self.rows = rows
+        self.lanes = lanes
+        self.cpw = cpw
+        self.rng = rng
+        self.weight = [len(cols) for cols in checks]
+        self.row_of = [None] * len(checks)
+        self.slots = [0] * rows
+        self.count = [0] * rows
+        self.row_vars = [{} for _ in range(rows)]
+        order = sorted(range(len(checks)), key=lambda c: (-self.weight[c], rng.random()))
+        for c in order:
+            fits = [r for r in range(rows) if self.fits(c, r)]
+            if not fits:
+                raise ValueError(f"{len(checks)} checks do not fill {rows} rows")
+            self.add(c, max(fits, key=lambda r: (self.slots[r], rng.random())))
+        self.cost = sum(self.placed_cost(c, self.row_of[c]) for c in range(len(checks))) // 2
+
+    def fits(self, c, row):
+        return self.slots[row] + self.weight[c] <= self.lanes and self.count[row] < self.cpw
+
+    def placed_cost(self, c, row):
+        """Cost between check c and the rest of its own row and of the rows beside it."""
+        own = self.row_vars[row]
+        after, before = self.row_vars[(row + 1) % self.rows], self.row_vars[row - 1]
+        mine = 1 if self.row_of[c] == row else 0
+        return sum(self.REPEAT * (own.get(v, 0) - mine) + after.get(v, 0) + before.get(v, 0)
+                   for v in self.checks[c])
+
+    def add(self, c, row):
+        self.row_of[c] = row
+        variables = self.row_vars[row]
+        for v in self.checks[c]:
+            variables[v] = variables.get(v, 0) + 1
+        self.slots[row] += self.weight[c]
+        self.count[row] += 1
+
+    def remove(self, c):
+        row = self.row_of[c]
+        variables = self.row_vars[row]
+        for v in self.checks[c]:
+            if variables[v] == 1:
+                del variables[v]
+            else:
+                variables[v] -= 1
+        self.slots[row] -= self.weight[c]
+        self.count[row] -= 1
+        self.row_of[c] = None
+
+    def move(self, c, row):
+        change = -self.placed_cost(c, self.row_of[c])
+        self.remove(c)
+        change += self.placed_cost(c, row)
+        self.add(c, row)
+        return change
+
+    def run(self, steps, hot=2.0, cold=0.05):
+        rng = self.rng
+        best = (self.cost, list(self.row_of))
+        for step in range(steps):
+            if self.cost == 0:
+                break
+            temperature = hot * (cold / hot) ** (step / steps)
+            c = rng.randrange(len(self.checks))
+            home = self.row_of[c]
+            if rng.random() < 0.5:
+                row = rng.randrange(self.rows)
+                if row == home or not self.fits(c, row):
+                    continue
+                change = self.move(c, row)
+                undo = [(c, home)]
+            else:
+                d = rng.randrange(len(self.checks))
+                other = self.row_of[d]
+                if other == home or self.slots[home] - self.weight[c] + self.weight[d] > self.lanes \
+                        or self.slots[other] - self.weight[d] + self.weight[c] > self.lanes:
+                    continue
+                change = -self.placed_cost(d, other)
+                self.remove(d)
+                change += self.move(c, other) + self.placed_cost(d, home)
+                self.add(d, home)
+                undo = [(d, other), (c, home)]
+            if change <= 0 or rng.random() < math.exp(-change / temperature):
+                self.cost += change
+                if self.cost < best[0]:
+                    best = (self.cost, list(self.row_of))
+            else:
+                for check, _ in undo:
+                    self.remove(check)
+                for check, row in undo:
+                    self.add(check, row)
+        rows = [[] for _ in range(self.rows)]
+        for c, row in enumerate(best[1]):
+            rows[row].append(c)
+        return [sorted(row) for row in rows if row]
+
+
+def bank_colouring(row_list, checks, num_vars, lanes, capacity, rng, iterations):
+    """Tabu search for banks that no row repeats, at most capacity variables a bank, or None."""
+    neighbours = [set() for _ in range(num_vars)]
+    for row in row_list:
+        members = [v for c in row for v in checks[c]]
+        for v in members:
+            neighbours[v].update(members)
+    neighbours = [sorted(n - {v}) for v, n in enumerate(neighbours)]
+
+    # greedy start, most constrained first
+    bank = [-1] * num_vars
+    used = [0] * lanes
+    for v in sorted(range(num_vars), key=lambda v: (-len(neighbours[v]), rng.random())):
+        taken = {bank[u] for u in neighbours[v]}
+        open_banks = [b for b in range(lanes) if used[b] < capacity]
+        free = [b for b in open_banks if b not in taken] or open_banks
+        bank[v] = min(free, key=lambda b: (used[b], rng.random()))
+        used[bank[v]] += 1
+    clash = [[0] * lanes for _ in range(num_vars)]
+    for v in range(num_vars):
+        for u in neighbours[v]:
+            clash[v][bank[u]] += 1
+    conflicts = sum(clash[v][bank[v]] for v in range(num_vars)) // 2
+
+    def recolour(v, new):
+        old = bank[v]
+        bank[v] = new
+        used[old] -= 1
+        used[new] += 1
+        for u in neighbours[v]:
+            clash[u][old] -= 1
+            clash[u][new] += 1
+
+    tabu = {}
+    for step in range(iterations):
+        if conflicts == 0:
+            return bank
+        clashing = [v for v in range(num_vars) if clash[v][bank[v]]]
+        members = [[] for _ in range(lanes)]
+        for v in range(num_vars):
+            members[bank[v]].append(v)
+        best = None
+        for v in clashing:
+            own = clash[v][bank[v]]
+            for b in range(lanes):
+                if b == bank[v]:
+                    continue
+                delta = clash[v][b] - own
+                if used[b] >= capacity:
+                    # a full bank is entered by trading places with one of its variables
+                    u = min(members[b], key=lambda u: clash[u][bank[v]] - clash[u][b])
+                    delta += clash[u][bank[v]] - clash[u][b] - 2 * (u in neighbours[v])
+                else:
+                    u = None
+                if tabu.get((v, b), -1) >= step and conflicts + delta > 0:
+                    continue
+                key = (delta, rng.random())
+                if best is None or key < best[0]:
+                    best = (key, v, b, u)
+        if best is None:
+            continue
+        _, v, b, u = best
+        old = bank[v]
+        tabu[(v, old)] = step + len(clashing) // 2 + rng.randrange(10)
+        if u is not None:
+            tabu[(u, b)] = tabu[(v, old)]
+            recolour(u, old)
+        recolour(v, b)
+        conflicts = sum(clash[x][bank[x]] for x in range(num_vars)) // 2
+    return bank if conflicts == 0 else None
+
+
+def search_build(window, lanes, seed, restarts=4, steps=400000, iterations=30000):
+    """Rows and banks of one lane count, searched apart: rows by annealing, then banks by tabu search.
+
+    Row counts are tried upwards from the lower bound, each with random
+    restarts, and the search ends once no larger row count can take fewer
+    cycles. Returns None where no restart finds rows and banks.
+    """
+    cpw = BIG_CPW if lanes == BIG_LANES else SMALL_CPW
+    least_capacity = math.ceil(window.num_vars / lanes)
+    least = minimum_rows([len(c) for c in window.checks], lanes, cpw)
+    rng = random.Random(seed)
+    best = None
+    rows = least
+    while best is None or rows + 1 < best[0]:
+        if rows > 2 * least:
+            break
+        for _ in range(restarts):
+            try:
+                search = RowSearch(window.checks, rows, lanes, cpw, rng)
+            except ValueError:
+                break
+            row_list = search.run(steps)
+            var_lists = [[v for c in row for v in window.checks[c]] for row in row_list]
+            if any(len(set(members)) != len(members) for members in var_lists):
+                continue
+            cycles = sweep_cycles(var_lists)
+            if best is not None and cycles >= best[0]:
+                continue
+            for capacity in (least_capacity, least_capacity + 2):
+                bank = bank_colouring(row_list, window.checks, window.num_vars, lanes, capacity, rng, iterations)
+                if bank is not None:
+                    best = (cycles, row_list, bank, capacity)
+                    break
+            if best is not None and best[0] == rows + 1:
+                break
+        rows += 1
+    if best is None:
+        return None
+    _, row_list, bank, capacity = best
+    hw = [None] * window.num_vars
+    for b in range(lanes):
+        for j, v in enumerate(v for v in range(window.num_vars) if bank[v] == b):
+            hw[v] = b + lanes * j
+    return BuildPacking(hw, row_list, lanes * capacity, lanes)
+
+
 def pack(window, seed, tries=4):
     """Rows of K cosets in a stall-free cyclic order, then block colours that fit both lane counts.
 
     The renumbered index space is padded to whole rows of 64 banks, so N can
     exceed the window's own variable count. Variables above the window's
-    count appear in no slot and keep their prior.
+    count appear in no slot and keep their prior. Returns the packing and
+    the number of cosets in a row.
     """
     if max(len(c) for c in window.checks) > MAX_WEIGHT:
         raise ValueError("check weight above 16")
@@ -329,8 +572,31 @@ def pack(window, seed, tries=4):
                 colour = colour_blocks(len(group.blocks), colours, capacity, row_blocks, rng)
                 if colour is not None:
                     hw = hardware_index(group, colour, capacity)
-                    return Packing(hw, [sub_rows(group, row) for row in rows], BIG_LANES * capacity)
+                    return Packing(hw, [sub_rows(group, row) for row in rows], BIG_LANES * capacity), per_row
     raise RuntimeError("no block colouring without a 64-lane bank conflict")
+
+
+def pack_builds(window, seed):
+    """One packing for both lane counts, or one for each where the widest rows of cosets find no colouring.
+
+    In that case each build's rows and banks are searched apart, and the
+    shared packing of narrower cosets stays only for a build where it takes
+    fewer cycles.
+    """
+    shared, per_row = pack(window, seed)
+    order_subrows(shared, window.checks)
+    packings = {BIG_LANES: shared, SMALL_LANES: shared}
+    if per_row == cosets_per_row(GroupWindow(window)):
+        return packings
+    for lanes in (BIG_LANES, SMALL_LANES):
+        own = search_build(window, lanes, seed)
+        if own is None:
+            continue
+        mine = [[own.hw_index[v] for c in row for v in window.checks[c]] for row in own.rows(lanes)]
+        theirs = [[shared.hw_index[v] for c in row for v in window.checks[c]] for row in shared.rows(lanes)]
+        if sweep_cycles(mine) < sweep_cycles(theirs):
+            packings[lanes] = own
+    return packings
 
 
 def order_subrows(packing, checks):
@@ -364,6 +630,10 @@ def dependent_pairs(var_lists):
         if set(var_lists[r]) & set(var_lists[(r + 1) % len(var_lists)]):
             count += 1
     return count
+
+
+def sweep_cycles(var_lists):
+    return len(var_lists) + dependent_pairs(var_lists) + 1
 
 
 def sweep_utilization(edges, lanes, rows, pairs):

@@ -65,37 +65,97 @@ def test_table_rules(name, lanes):
     assert sorted(seen_checks) == list(range(num_checks))
 
 
+def split_case(folder):
+    """A case packed for each build apart has its own logicals and job files per build."""
+    return os.path.exists(os.path.join(folder, "logicals_l64.txt"))
+
+
 @pytest.mark.parametrize("name", CASE_NAMES)
 def test_tables_share_order_and_matrix(name):
-    big = casefiles.read_table(os.path.join(CASE_ROOT, name, "table_l64.txt"))
-    small = casefiles.read_table(os.path.join(CASE_ROOT, name, "table_l16.txt"))
-    assert big[:2] == small[:2]
-    assert [c for row in big[3] for c, _ in row] == [c for row in small[3] for c, _ in row]
-    assert np.array_equal(table_matrix(big[3], *big[:2]), table_matrix(small[3], *small[:2]))
+    folder = os.path.join(CASE_ROOT, name)
+    big = casefiles.read_table(os.path.join(folder, "table_l64.txt"))
+    small = casefiles.read_table(os.path.join(folder, "table_l16.txt"))
+    if not split_case(folder):
+        assert big[:2] == small[:2]
+        assert [c for row in big[3] for c, _ in row] == [c for row in small[3] for c, _ in row]
+        assert np.array_equal(table_matrix(big[3], *big[:2]), table_matrix(small[3], *small[:2]))
+        return
+    assert big[1] == small[1]
+    for path in sorted(glob.glob(os.path.join(folder, "jobs_*_l64.txt"))):
+        jobs_big = casefiles.read_jobs(path)["jobs"]
+        jobs_small = casefiles.read_jobs(path.replace("_l64.txt", "_l16.txt"))["jobs"]
+        assert len(jobs_big) == len(jobs_small)
+        for one, other in zip(jobs_big, jobs_small):
+            assert np.array_equal(one[0], other[0])
+
+
+def build_files(folder):
+    """Table, logicals and job files that belong together, one set a build or one shared set."""
+    if not split_case(folder):
+        shared = [p for p in glob.glob(os.path.join(folder, "jobs_*.txt")) if not p.endswith(("_l64.txt", "_l16.txt"))]
+        return [("table_l16.txt", "logicals.txt", shared)]
+    return [(f"table_l{lanes}.txt", f"logicals_l{lanes}.txt", glob.glob(os.path.join(folder, f"jobs_*_l{lanes}.txt")))
+            for lanes in sorted(BUILDS)]
+
+
+def window_of_table(name, table):
+    """The case's window and the window variable of every table index, told apart by the checks it touches."""
+    code_name, rounds = next(case[1:3] for case in gen_cases.CASES if case[0] == name)
+    window = codes.Window(codes.make_code(code_name), rounds)
+    natural = {tuple(np.flatnonzero(column)): v for v, column in enumerate(window.matrix().T)}
+    assert len(natural) == window.num_vars
+    num_vars, num_checks, _, rows, _ = table
+    found = {}
+    for index, column in enumerate(table_matrix(rows, num_vars, num_checks).T):
+        touched = tuple(np.flatnonzero(column))
+        if touched:
+            assert touched in natural
+            found[index] = natural[touched]
+    assert sorted(found.values()) == list(range(window.num_vars))
+    return window, found
+
+
+@pytest.mark.parametrize("name", CASE_NAMES)
+def test_numbering_poses_the_window(name):
+    folder = os.path.join(CASE_ROOT, name)
+    natural_errors = {}
+    for table, logicals, job_files in build_files(folder):
+        window, found = window_of_table(name, casefiles.read_table(os.path.join(folder, table)))
+        _, logical_sets = casefiles.read_logicals(os.path.join(folder, logicals))
+        assert sorted(sorted(found[v] for v in cols) for cols in logical_sets) == sorted(window.logicals)
+        for path in job_files:
+            label = os.path.basename(path)[len("jobs_"):len("jobs_") + 4]
+            errors = []
+            for _, error, _, _, _ in casefiles.read_jobs(path)["jobs"]:
+                assert set(np.flatnonzero(error).tolist()) <= set(found)
+                errors.append(sorted(found[v] for v in np.flatnonzero(error).tolist()))
+            # every build must pose the same errors in the window's own numbering
+            assert natural_errors.setdefault(label, errors) == errors
 
 
 @pytest.mark.parametrize("name", CASE_NAMES)
 def test_jobs_consistent(name):
     folder = os.path.join(CASE_ROOT, name)
-    num_vars, num_checks, _, rows, _ = casefiles.read_table(os.path.join(folder, "table_l16.txt"))
-    h = table_matrix(rows, num_vars, num_checks)
-    _, logical_sets = casefiles.read_logicals(os.path.join(folder, "logicals.txt"))
-    job_files = sorted(glob.glob(os.path.join(folder, "jobs_*.txt")))
-    assert len(job_files) == 2
-    decoder = minsum.LayeredMinSum(rows, num_vars, num_checks, gen_cases.ALPHA)
-    for path in job_files:
-        spec = casefiles.read_jobs(path)
-        probability = int(os.path.basename(path)[6:9]) / 1000
-        assert spec["priors"] == [gen_cases.hardware_prior(probability)] * num_vars
-        syndromes = np.array([job[0] for job in spec["jobs"]], dtype=np.int64)
-        errors = np.array([job[1] for job in spec["jobs"]], dtype=np.int64)
-        assert np.array_equal((errors @ h.T) % 2, syndromes)
-        # the 16-lane order must give the reference results written from the 64-lane order
-        success, sweeps, decision = decoder.decode(syndromes[:40], np.full(num_vars, minsum.llr(probability)),
-                                                   spec["max_iter"])
-        for k in range(len(success)):
-            failure = (not success[k]) or minsum.logical_failure(errors[k] ^ decision[k], logical_sets)
-            assert spec["jobs"][k][2:] == (int(success[k]), int(sweeps[k]), int(failure))
+    for table, logicals, job_files in build_files(folder):
+        num_vars, num_checks, _, rows, _ = casefiles.read_table(os.path.join(folder, table))
+        h = table_matrix(rows, num_vars, num_checks)
+        _, logical_sets = casefiles.read_logicals(os.path.join(folder, logicals))
+        assert len(job_files) == 2
+        decoder = minsum.LayeredMinSum(rows, num_vars, num_checks, gen_cases.ALPHA)
+        for path in sorted(job_files):
+            spec = casefiles.read_jobs(path)
+            probability = int(os.path.basename(path)[6:9]) / 1000
+            assert spec["priors"] == [gen_cases.hardware_prior(probability)] * num_vars
+            syndromes = np.array([job[0] for job in spec["jobs"]], dtype=np.int64)
+            errors = np.array([job[1] for job in spec["jobs"]], dtype=np.int64)
+            assert np.array_equal((errors @ h.T) % 2, syndromes)
+            # a shared job set's reference results were written from the 64-lane order, and the 16-lane order
+            # must give them too
+            success, sweeps, decision = decoder.decode(syndromes[:40], np.full(num_vars, minsum.llr(probability)),
+                                                       spec["max_iter"])
+            for k in range(len(success)):
+                failure = (not success[k]) or minsum.logical_failure(errors[k] ^ decision[k], logical_sets)
+                assert spec["jobs"][k][2:] == (int(success[k]), int(sweeps[k]), int(failure))
 
 
 def window_decoder(name, rounds):
