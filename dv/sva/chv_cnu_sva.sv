@@ -151,7 +151,8 @@ module chv_cnu_sva #(
   end
 
   // an RD row can pass its own previous instance in SC only when it has no active lane or is a
-  // parity-only row, and then its r_old is unused, so that case is left out
+  // parity-only row, and then its r_old is unused, so that case is left out. Lanes of invalid
+  // descriptors decode don't-care state fields, and their r_old is not compared here or on a restore
   logic                   sc_same_row;
   logic [LANES*MSG_W-1:0] expected_r_old;
   logic                   r_old_match;
@@ -166,7 +167,8 @@ module chv_cnu_sva #(
     r_old_zero    = 1'b1;
     sc_q_in_range = 1'b1;
     for (int i = 0; i < LANES; i++) begin
-      if (rd_lane_valid[i] && (rd_r_old[i*MSG_W+:MSG_W] !== expected_r_old[i*MSG_W+:MSG_W])) begin
+      if (rd_lane_valid[i] && rd_desc_valid[rd_lane_desc[i*DESC_W+:DESC_W]] &&
+          (rd_r_old[i*MSG_W+:MSG_W] !== expected_r_old[i*MSG_W+:MSG_W])) begin
         r_old_match = 1'b0;
       end
       if (rd_lane_valid[i] && (rd_r_old[i*MSG_W+:MSG_W] !== '0)) begin
@@ -198,7 +200,8 @@ module chv_cnu_sva #(
       magnitude = (rd_lane_pos[i*POS_W+:POS_W] == field[CS_POS_LSB+:POS_W]) ?
           field[CS_MIN2_LSB+:MAG_W] : field[CS_MIN1_LSB+:MAG_W];
       snap_r_old[i*MSG_W+:MSG_W] = rd_snap_cs[i] ? -{1'b0, magnitude} : {1'b0, magnitude};
-      if (rd_lane_valid[i] && (rd_r_old[i*MSG_W+:MSG_W] !== snap_r_old[i*MSG_W+:MSG_W])) begin
+      if (rd_lane_valid[i] && rd_desc_valid[desc] &&
+          (rd_r_old[i*MSG_W+:MSG_W] !== snap_r_old[i*MSG_W+:MSG_W])) begin
         r_old_restored = 1'b0;
       end
     end
