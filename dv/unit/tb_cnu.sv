@@ -17,6 +17,9 @@ module tb_cnu;
   localparam int MSG_MAX = `CHV_MSG_MAX;
   localparam int POST_MAX = `CHV_POST_MAX;
   localparam int MAX_WEIGHT = `CHV_MAX_WEIGHT;
+  localparam int MAG_W = `CHV_MAG_W;
+  localparam int CS_DESC_W = 2 * MAG_W + POS_W;
+  localparam int CS_ROW_W = LANES + CPW * CS_DESC_W;
   localparam int JOBS = 70;
   localparam int WATCHDOG = 400000;
 
@@ -46,6 +49,13 @@ module tb_cnu;
     bit first;
     bit last;
     int sweep;
+    bit restore;
+    state_t snap;
+    state_t used;
+    bit outside_valid[LANES];
+    int outside_desc[LANES];
+    int outside_pos[LANES];
+    int outside_layout;
     int r_old[LANES];
     int msg[LANES];
     int q[LANES];
@@ -68,6 +78,8 @@ module tb_cnu;
   logic                    rd_valid = 1'b0;
   logic [       ROW_W-1:0] rd_row = '0;
   logic                    rd_zero_r = 1'b0;
+  logic                    rd_restore = 1'b0;
+  logic [    CS_ROW_W-1:0] rd_snap_cs = '0;
   logic [         CPW-1:0] rd_desc_synd = '0;
   wire  [ LANES*MSG_W-1:0] rd_r_old;
   logic                    sc_valid = 1'b0;
@@ -76,6 +88,7 @@ module tb_cnu;
   logic [       ROW_W-1:0] wb_row = '0;
   logic                    wb_parity = 1'b0;
   wire  [ LANES*MSG_W-1:0] wb_r_new;
+  wire  [    CS_ROW_W-1:0] wb_cs_old;
 
   always #5 clk = ~clk;
 
@@ -103,8 +116,8 @@ module tb_cnu;
       .rd_valid      (rd_valid),
       .rd_row        (rd_row),
       .rd_zero_r     (rd_zero_r),
-      .rd_restore    (1'b0),
-      .rd_snap_cs    ('0),
+      .rd_restore    (rd_restore),
+      .rd_snap_cs    (rd_snap_cs),
       .rd_desc_synd  (rd_desc_synd),
       .rd_r_old      (rd_r_old),
       .sc_valid      (sc_valid),
@@ -113,7 +126,7 @@ module tb_cnu;
       .wb_row        (wb_row),
       .wb_parity     (wb_parity),
       .wb_r_new      (wb_r_new),
-      .wb_cs_old     ()
+      .wb_cs_old     (wb_cs_old)
   );
 
   // reference state
@@ -137,6 +150,8 @@ module tb_cnu;
   int      gap_percent;
   int      stall_percent;
   int      hold_percent;
+  int      restore_percent;
+  int      outside_percent;
 
   // statistics
   int      cycle = 0;
@@ -155,6 +170,19 @@ module tb_cnu;
   int      drops = 0;
   int      small_tables = 0;
   int      norms_seen = 0;
+  int      restore_rows = 0;
+  int      restore_lanes = 0;
+  int      restore_is_reads_on_write = 0;
+  int      restore_de_stalled_on_write = 0;
+  int      restore_de_leaving_on_write = 0;
+  int      restore_rd_stalled_on_write = 0;
+  int      restore_rd_leaving_on_write = 0;
+  int      restore_writes_forwarded = 0;
+  int      outside_lanes_checked = 0;
+  int      outside_laid_rows = 0;
+  int      outside_scattered_rows = 0;
+  int      outside_idle_rows = 0;
+  int      state_fields_checked = 0;
 
   `include "chv_arith.svh"
 
@@ -172,6 +200,9 @@ module tb_cnu;
     empty.first  = 0;
     empty.last   = 0;
     empty.sweep  = -1;
+    empty.restore = 0;
+    empty.outside_layout = 0;
+    foreach (empty.outside_valid[lane]) empty.outside_valid[lane] = 0;
     return empty;
   endfunction
 
@@ -225,18 +256,71 @@ module tb_cnu;
     end
   endtask
 
+  // saved check-state row of a trial start, with min1n <= min2n and pos inside the check
+  function automatic state_t random_snapshot(int row);
+    state_t snap;
+    for (int d = 0; d < CPW; d++) begin
+      snap.min1n[d] = $urandom_range(MSG_MAX);
+      snap.min2n[d] = $urandom_range(MSG_MAX, snap.min1n[d]);
+      snap.pos[d] = (d < rows[row].descs) ? $urandom_range(rows[row].weight[d] - 1) :
+          $urandom_range((1 << POS_W) - 1);
+    end
+    for (int lane = 0; lane < LANES; lane++) snap.sign[lane] = $urandom_range(1);
+    return snap;
+  endfunction
+
+  // active lanes of invalid descriptors past the valid checks
+  task automatic fill_outside(ref flight_t entry);
+    row_t row;
+    int   lane;
+    int   weight;
+
+    row = rows[entry.row];
+    foreach (entry.outside_valid[slot]) begin
+      entry.outside_valid[slot] = 0;
+      entry.outside_desc[slot]  = 0;
+      entry.outside_pos[slot]   = 0;
+    end
+    entry.outside_layout = 0;
+    if (row.descs == CPW || row.slots == LANES || $urandom_range(99) >= outside_percent) return;
+
+    lane = row.slots;
+    entry.outside_layout = $urandom_range(2, 1);
+    if (entry.outside_layout == 1) begin
+      for (int d = row.descs; d < CPW && lane < LANES; d++) begin
+        weight = $urandom_range(MAX_WEIGHT, 1);
+        for (int j = 0; j < weight && lane < LANES; j++) begin
+          entry.outside_valid[lane] = 1;
+          entry.outside_desc[lane]  = d;
+          entry.outside_pos[lane]   = j;
+          lane++;
+        end
+      end
+    end else begin
+      while (lane < LANES) begin
+        entry.outside_valid[lane] = $urandom_range(3) != 0;
+        entry.outside_desc[lane]  = $urandom_range(CPW - 1, row.descs);
+        entry.outside_pos[lane]   = $urandom_range((1 << POS_W) - 1);
+        lane++;
+      end
+    end
+  endtask
+
   task automatic queue_sweep(bit zero_r, bit follows, bit parity);
     flight_t entry;
 
     entry = bubble();
     for (int row = 0; row < rows_used; row++) begin
-      entry.valid  = 1;
-      entry.row    = row;
-      entry.parity = parity;
-      entry.zero_r = zero_r;
-      entry.first  = follows && row == 0;
-      entry.last   = row == rows_used - 1;
-      entry.sweep  = sweep_count;
+      entry.valid   = 1;
+      entry.row     = row;
+      entry.parity  = parity;
+      entry.zero_r  = zero_r;
+      entry.first   = follows && row == 0;
+      entry.last    = row == rows_used - 1;
+      entry.sweep   = sweep_count;
+      entry.restore = !zero_r && !parity && $urandom_range(99) < restore_percent;
+      if (entry.restore) entry.snap = random_snapshot(row);
+      fill_outside(entry);
       issue.push_back(entry);
       while ($urandom_range(99) < gap_percent) issue.push_back(bubble());
     end
@@ -262,8 +346,19 @@ module tb_cnu;
     bit   sign_all;
     int   min1n;
     int   min2n;
+    state_t source;
 
     row = rows[entry.row];
+    source = entry.restore ? entry.snap : check_state[entry.row];
+    entry.used = source;
+    if (entry.zero_r) begin
+      for (int d = 0; d < CPW; d++) begin
+        entry.used.min1n[d] = 0;
+        entry.used.min2n[d] = 0;
+        entry.used.pos[d]   = 0;
+      end
+      foreach (entry.used.sign[slot]) entry.used.sign[slot] = 0;
+    end
     for (int slot = 0; slot < LANES; slot++) begin
       entry.r_old[slot] = 0;
       entry.msg[slot]   = $urandom_range(62) - MSG_MAX;
@@ -275,9 +370,8 @@ module tb_cnu;
       for (int j = 0; j < row.weight[d]; j++) begin
         lane = row.start[d] + j;
         if (!entry.zero_r) begin
-          entry.r_old[lane] = (j == check_state[entry.row].pos[d]) ?
-              check_state[entry.row].min2n[d] : check_state[entry.row].min1n[d];
-          if (check_state[entry.row].sign[lane]) entry.r_old[lane] = -entry.r_old[lane];
+          entry.r_old[lane] = (j == source.pos[d]) ? source.min2n[d] : source.min1n[d];
+          if (source.sign[lane]) entry.r_old[lane] = -entry.r_old[lane];
         end
       end
       if (entry.parity) continue;
@@ -337,6 +431,18 @@ module tb_cnu;
     return 0;
   endfunction
 
+  // row format of the check-state memory, snapshots and wb_cs_old
+  function automatic logic [CS_ROW_W-1:0] pack_state(state_t state);
+    logic [CS_ROW_W-1:0] packed_row;
+    for (int lane = 0; lane < LANES; lane++) packed_row[lane] = state.sign[lane];
+    for (int d = 0; d < CPW; d++) begin
+      packed_row[LANES+CS_DESC_W*d+:POS_W]             = POS_W'(state.pos[d]);
+      packed_row[LANES+CS_DESC_W*d+POS_W+:MAG_W]       = MAG_W'(state.min2n[d]);
+      packed_row[LANES+CS_DESC_W*d+POS_W+MAG_W+:MAG_W] = MAG_W'(state.min1n[d]);
+    end
+    return packed_row;
+  endfunction
+
   task automatic drive();
     is_valid      = issued.valid;
     is_row        = issued.valid ? issued.row : $urandom();
@@ -357,6 +463,13 @@ module tb_cnu;
           de_lane_pos[(rows[de.row].start[d]+j)*POS_W+:POS_W] = j;
         end
       end
+      for (int lane = rows[de.row].slots; lane < LANES; lane++) begin
+        if (de.outside_valid[lane]) begin
+          de_lane_valid[lane] = 1'b1;
+          de_lane_desc[lane*DESC_W+:DESC_W] = de.outside_desc[lane];
+          de_lane_pos[lane*POS_W+:POS_W] = de.outside_pos[lane];
+        end
+      end
     end else begin
       de_lane_valid = {LANES{$urandom()}};
       de_desc_valid = $urandom();
@@ -365,6 +478,9 @@ module tb_cnu;
     rd_valid     = rd.valid;
     rd_row       = rd.valid ? rd.row : $urandom();
     rd_zero_r    = rd.valid ? rd.zero_r : $urandom_range(1);
+    rd_restore   = rd.valid ? rd.restore : $urandom_range(1);
+    for (int bit_index = 0; bit_index < CS_ROW_W; bit_index++) rd_snap_cs[bit_index] = $urandom_range(1);
+    if (rd.valid && rd.restore) rd_snap_cs = pack_state(rd.snap);
     rd_desc_synd = $urandom();
     if (rd.valid) begin
       for (int d = 0; d < rows[rd.row].descs; d++) rd_desc_synd[d] = rows[rd.row].synd[d];
@@ -373,6 +489,7 @@ module tb_cnu;
     sc_valid = sc.valid;
     for (int lane = 0; lane < LANES; lane++) begin
       if (sc.valid && !sc.parity && lane < rows[sc.row].slots) sc_q[lane*Q_W+:Q_W] = sc.q[lane];
+      else if ($urandom_range(1)) sc_q[lane*Q_W+:Q_W] = $urandom_range(6) - 3;
       else sc_q[lane*Q_W+:Q_W] = $urandom_range(2 * (POST_MAX + MSG_MAX)) - POST_MAX - MSG_MAX;
     end
 
@@ -382,12 +499,17 @@ module tb_cnu;
   endtask
 
   task automatic check_rd();
-    for (int lane = 0; lane < rows[rd.row].slots; lane++) begin
+    int checked;
+
+    // the first sweep reads a row of zeros, which decodes to zero in every lane
+    checked = rd.zero_r ? LANES : rows[rd.row].slots;
+    for (int lane = 0; lane < checked; lane++) begin
       lanes_checked++;
+      if (rd.restore) restore_lanes++;
       if (rd_r_old[lane*MSG_W+:MSG_W] !== MSG_W'(rd.r_old[lane])) begin
         $display("ERROR cycle %0d: rd_r_old row %0d sweep %0d lane %0d is %0d, expected %0d%s",
                  cycle, rd.row, rd.sweep, lane, lane_message(rd_r_old, lane), rd.r_old[lane],
-                 rd.parity ? " (parity row)" : "");
+                 rd.parity ? " (parity row)" : rd.restore ? " (restore row)" : "");
         errors++;
       end
     end
@@ -402,6 +524,36 @@ module tb_cnu;
                  pipe_adv_back ? "" : " (held)");
         errors++;
       end
+    end
+
+    for (int lane = rows[wb.row].slots; lane < LANES; lane++) begin
+      if (!wb.outside_valid[lane]) continue;
+      outside_lanes_checked++;
+      if (wb_r_new[lane*MSG_W+:MSG_W] !== '0) begin
+        $display("ERROR cycle %0d: wb_r_new row %0d sweep %0d lane %0d of invalid descriptor %0d is %0d, expected 0",
+                 cycle, wb.row, wb.sweep, lane, wb.outside_desc[lane], lane_message(wb_r_new, lane));
+        errors++;
+      end
+    end
+  endtask
+
+  // check-state row used in RD, carried to WB, compared on valid descriptors and their lanes
+  task automatic check_state_old();
+    logic [CS_ROW_W-1:0] expected;
+    logic [CS_ROW_W-1:0] compared;
+    row_t                row;
+
+    row = rows[wb.row];
+    expected = pack_state(wb.used);
+    compared = '0;
+    for (int lane = 0; lane < row.slots; lane++) compared[lane] = 1'b1;
+    for (int d = 0; d < row.descs; d++) compared[LANES+CS_DESC_W*d+:CS_DESC_W] = '1;
+    state_fields_checked += row.descs;
+    if (((wb_cs_old ^ expected) & compared) !== '0) begin
+      $display("ERROR cycle %0d: wb_cs_old row %0d sweep %0d is %h, expected %h on mask %h%s",
+               cycle, wb.row, wb.sweep, wb_cs_old, expected, compared,
+               wb.restore ? " (restore row)" : wb.zero_r ? " (first sweep)" : "");
+      errors++;
     end
   endtask
 
@@ -460,12 +612,37 @@ module tb_cnu;
       rows_checked++;
       if (rd.zero_r) zero_rows++;
       if (rd.parity) parity_rows++;
+      if (rd.restore) restore_rows++;
       check_rd();
     end
     if (rd.valid && !pipe_adv_front && writing && wb.row == rd.row) forwards_while_stalled++;
     if (issued.valid && writing && issued.row == wb.row) is_reads_on_write++;
     if (de.valid && writing && de.row == wb.row) de_reads_on_write++;
+
+    // same-row writes that meet a restore row, and restore writes that are forwarded
+    if (writing) begin
+      if (issued.valid && issued.restore && issued.row == wb.row && pipe_adv_front)
+        restore_is_reads_on_write++;
+      if (de.valid && de.restore && de.row == wb.row) begin
+        if (pipe_adv_front) restore_de_leaving_on_write++;
+        else restore_de_stalled_on_write++;
+      end
+      if (rd.valid && rd.restore && rd.row == wb.row) begin
+        if (pipe_adv_front) restore_rd_leaving_on_write++;
+        else restore_rd_stalled_on_write++;
+      end
+      if (wb.restore && ((issued.valid && !issued.restore && issued.row == wb.row) ||
+                         (de.valid && !de.restore && de.row == wb.row) ||
+                         (rd.valid && !rd.restore && !rd.parity && rd.row == wb.row)))
+        restore_writes_forwarded++;
+    end
+    if (wb.valid && !wb.parity && pipe_adv_back && wb.outside_layout != 0) begin
+      if (rows[wb.row].descs == 0) outside_idle_rows++;
+      if (wb.outside_layout == 1) outside_laid_rows++;
+      else outside_scattered_rows++;
+    end
     if (wb.valid && !wb.parity) check_wb();
+    if (wb.valid) check_state_old();
 
     // clock edge
     if (writing) begin
@@ -540,6 +717,9 @@ module tb_cnu;
     gap_percent   = ($urandom_range(2) == 0) ? 0 : $urandom_range(30);
     stall_percent = $urandom_range(2) * 10;
     hold_percent  = ($urandom_range(3) == 0) ? 5 : 0;
+    restore_percent = ($urandom_range(3) == 0) ? 100 : $urandom_range(2) * 25;
+    if (row_count <= 4 && restore_percent == 0) restore_percent = 50;
+    outside_percent = ($urandom_range(3) == 0) ? 0 : 50 + $urandom_range(1) * 50;
     sweeps        = (row_count > 64) ? $urandom_range(2, 1) : $urandom_range(6, 1);
 
     for (int sweep = 0; sweep < sweeps; sweep++) queue_sweep(sweep == 0, sweep != 0, 0);
@@ -595,10 +775,38 @@ module tb_cnu;
       errors++;
     end
 
+    if (restore_rows == 0 || restore_is_reads_on_write == 0 || restore_de_stalled_on_write == 0 ||
+        restore_de_leaving_on_write == 0 || restore_rd_stalled_on_write == 0 ||
+        restore_rd_leaving_on_write == 0 || restore_writes_forwarded == 0) begin
+      $display(
+          "ERROR stimulus missed a restore case: rows %0d, writes in IS %0d, DE held %0d, DE leaving %0d, RD held %0d, RD leaving %0d, forwarded %0d",
+          restore_rows, restore_is_reads_on_write, restore_de_stalled_on_write,
+          restore_de_leaving_on_write, restore_rd_stalled_on_write, restore_rd_leaving_on_write,
+          restore_writes_forwarded);
+      errors++;
+    end
+    if (outside_lanes_checked == 0 || outside_laid_rows == 0 || outside_scattered_rows == 0 ||
+        outside_idle_rows == 0 || state_fields_checked == 0) begin
+      $display(
+          "ERROR stimulus missed an invalid descriptor case: lanes %0d, laid rows %0d, scattered rows %0d, idle rows %0d, state fields %0d",
+          outside_lanes_checked, outside_laid_rows, outside_scattered_rows, outside_idle_rows,
+          state_fields_checked);
+      errors++;
+    end
+
     $display(
         "rows %0d (first sweep %0d, parity %0d), lanes compared %0d, rereads while stalled %0d, same cycle %0d, reads on a write %0d, writes in DE %0d, stalls %0d, holds %0d, drops %0d",
         rows_checked, zero_rows, parity_rows, lanes_checked, forwards_while_stalled,
         rereads_same_cycle, is_reads_on_write, de_reads_on_write, stalls, holds, drops);
+    $display(
+        "restore rows %0d, lanes %0d, same-row writes at the IS read %0d, in DE held %0d, leaving DE %0d, in RD held %0d, leaving RD %0d, restore writes forwarded %0d",
+        restore_rows, restore_lanes, restore_is_reads_on_write, restore_de_stalled_on_write,
+        restore_de_leaving_on_write, restore_rd_stalled_on_write, restore_rd_leaving_on_write,
+        restore_writes_forwarded);
+    $display(
+        "invalid descriptor lanes checked %0d, rows laid out %0d, scattered %0d, idle %0d, check-state descriptors compared %0d",
+        outside_lanes_checked, outside_laid_rows, outside_scattered_rows, outside_idle_rows,
+        state_fields_checked);
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
     $finish;
