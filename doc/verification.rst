@@ -291,6 +291,91 @@ The assertion file takes N from the ``CODE_N`` value at the last
 block refuses therefore changes the length it expects, and tests must not
 issue a refused commit while results are pending.
 
+Check-node unit testbench
+-------------------------
+
+``dv/unit/tb_cnu.sv`` drives ``chv_cnu`` alone, playing the run controller,
+the decoder and the variable unit. It draws random tables, issues sweeps,
+parity-only passes and dropped sweeps with random gaps, stalls and holds,
+and keeps its own check state, which it updates in row order when a row
+leaves RD. The arithmetic comes from ``dv/tb/chv_arith.svh``. The testbench
+compares:
+
+* ``rd_r_old`` on the active lanes of every row that leaves RD, and in every
+  lane of a row of the job's first sweep,
+* ``wb_r_new`` on the active lanes of every sweep row in WB, and zero on the
+  active lanes of invalid descriptors,
+* ``wb_cs_old`` on the valid descriptors of every row in WB and on their
+  lanes.
+
+Every sweep after the first can hold restore rows, at a rate drawn per job
+(0 to 100 %, at least 50 % on tables of up to four rows). A restore row
+carries a random snapshot row on ``rd_snap_cs``, with min1n no larger than
+min2n and pos inside the check, and the reference takes R_old and the
+carried row from it. While no restore row is in RD, ``rd_snap_cs`` carries
+random bits, and ``rd_restore`` is random while RD is empty. Restore and normal rows of one row index
+follow each other closely on small tables, so same-row writes from WB meet a
+restore row at its read in IS, while it waits in DE or RD and in the cycle it
+leaves either stage.
+
+A row with fewer than ``CPW`` valid descriptors can carry active lanes of
+invalid descriptors past its checks. They are laid out like checks or
+scattered with random descriptor and position, and half of the lanes that
+take no part in a valid check get a Q of -3 to 3, which would win a compare.
+The fields of an invalid descriptor are don't-care in the row format, so
+neither the testbench nor ``chv_cnu_sva`` compares them or the R_old that
+such a lane decodes from them.
+
+Each case below is counted and printed at the end of a run, and a run that
+misses one fails.
+
+==================================  =============================================
+Count                               Case
+==================================  =============================================
+restore rows                        restore rows that left RD
+same-row writes at the IS read      a WB write of the row in the cycle a restore
+                                    row of that index is read
+in DE held, leaving DE              the same while the restore row waits in DE,
+                                    and as it leaves DE
+in RD held, leaving RD              the same in RD
+restore writes forwarded            a restore row's write meets a normal row of
+                                    its index in IS, DE or RD
+invalid descriptor lanes checked    R_new of such a lane compared with zero
+rows laid out, scattered, idle      rows in WB with such lanes, by layout, and
+                                    rows without a valid descriptor among them
+==================================  =============================================
+
+The test list's seeds and seeds 101 to 120 of both builds (44 runs, ``make
+test`` with a test list of these seeds, commit c51c11a) all passed. The fewest
+hits of one forwarding case in a run were 3, and the runs compared R_old on
+83,192 restore rows and R_new on 1,728,711 lanes of invalid descriptors. The
+four runs of the test list also passed in Verilator (``SIM=verilator``).
+
+``dv/mutants/cnu_faults.sh`` runs ``tb_cnu`` on the test list's seeds on
+copies of ``rtl/``. The two faults are deliberate test bugs, and each is
+applied only to its copy. In ``restore_forward`` the same-row write from WB
+is selected ahead of the restore data in RD. In ``invalid_lane`` an active
+lane takes part in the compares whatever the valid bit of its descriptor.
+The script fails unless the clean copy passes and each faulty copy fails
+with testbench errors of its kind. It is not part of ``make test``. Its run
+on commit b4e7a9a gave:
+
+===================  ===========  ==========================  ==================
+Copy                 Failed runs  Testbench errors            Assertions failed
+===================  ===========  ==========================  ==================
+``clean``            0 of 4       0                           0
+``restore_forward``  4 of 4       1,452 ``rd_r_old`` and 44   143
+                                  ``wb_cs_old``, all on
+                                  restore rows
+``invalid_lane``     4 of 4       120,928 ``wb_r_new`` on     129
+                                  lanes of invalid
+                                  descriptors
+===================  ===========  ==========================  ==================
+
+No error of ``invalid_lane`` fell on a valid check, since a lane of an
+invalid descriptor still differs in descriptor index from every lane of a
+valid check. The fault shows only in the R_new of the invalid lanes.
+
 Tests
 -----
 
