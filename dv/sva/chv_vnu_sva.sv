@@ -42,6 +42,8 @@ module chv_vnu_sva #(
   localparam MSG_W = `CHV_MSG_W;
   localparam Q_W = `CHV_Q_W;
 
+  `include "chv_arith.svh"
+
   // pending bits rebuilt from the lane registers, independent of the design's own flops
   logic [N_MAX-1:0] shadow_pending;
   logic [N_MAX-1:0] wb_writes;
@@ -117,7 +119,6 @@ module chv_vnu_sva #(
     snapshot_ok = 1'b1;
     for (int lane = 0; lane < LANES; lane++) begin
       int   base;
-      int   prior;
       int   post;
       int   expected;
       logic first;
@@ -126,10 +127,7 @@ module chv_vnu_sva #(
       base  = $signed(rd_post_base[lane*POST_W+:POST_W]);
       post  = base;
       if (rd_force_en && first && (rd_lane_var[lane*VAR_W+:VAR_W] == force_var)) begin
-        prior = $signed(force_prior);
-        if (prior == -32) prior = -31;
-        post = base + ((base < 0) ? 31 : -31) - prior;
-        post = (post > 127) ? 127 : (post < -127) ? -127 : post;
+        post = chv_forced_post(base, chv_prior_value(force_prior));
       end
       expected = post - $signed(rd_r_old[lane*MSG_W+:MSG_W]);
       if (rd_lane_active[lane] && ($signed(rd_q[lane*Q_W+:Q_W]) != expected)) begin

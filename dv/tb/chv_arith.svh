@@ -16,6 +16,11 @@ function automatic int chv_normalize(int code, int magnitude);
   endcase
 endfunction
 
+// forced posterior, prior turned to saturation against the hard decision
+function automatic int chv_forced_post(int post, int prior);
+  return chv_sat8(post + ((post < 0) ? `CHV_MSG_MAX : -`CHV_MSG_MAX) - prior);
+endfunction
+
 // a 6-bit prior as stored, with -32 read as -31
 function automatic int chv_prior_value(bit [5:0] raw);
   int value = int'($signed(raw));

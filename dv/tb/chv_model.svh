@@ -457,7 +457,6 @@ class chv_model;
       while (1) begin
         chv_snapshot level;
         int variable;
-        int f;
 
         while (levels.size() > 0 && levels[$].next >= levels[$].cands.size()) void'(levels.pop_back());
         if (levels.size() == 0 || res.trials >= job.budget) break;
@@ -478,8 +477,7 @@ class chv_model;
         restore(level);
         res.trial_base.push_back(level);
         res.trial_var.push_back(variable);
-        f = level.post[variable] < 0 ? MSG_MAX : -MSG_MAX;
-        post[variable] = sat8(level.post[variable] + f - prior[variable]);
+        post[variable] = chv_forced_post(level.post[variable], prior[variable]);
         trial_min = level.u;
         trial_base_u = level.u;
         trial_best = null;

@@ -283,7 +283,7 @@ class chv_restore_check;
         if (!code.first_occ[r * LANES + lane]) continue;
         base_post = lane_post(capture.read_post[r], lane);
         if (r == force_row && lane == force_lane)
-          base_post = chv_sat8(base_post + (base_post < 0 ? `CHV_MSG_MAX : -`CHV_MSG_MAX) - prior[variable]);
+          base_post = chv_forced_post(base_post, prior[variable]);
         expected = chv_sat6(base_post - r_old[lane]);
         if (lane_message(trial.msg[r], lane) != expected)
           chv_log::error($sformatf("%s: row %0d lane %0d%s message %0d, expected %0d", name, r, lane,

@@ -172,14 +172,13 @@ class chv_selftest;
         int expected;
         for (int i = 0; i < weight; i++) begin
           int qi = p_in[i] - (first ? 0 : (s_in[i] ? -1 : 1) * (i == old_pos ? old2 : old1));
-          int mi = qi > 31 ? 31 : (qi < -31 ? -31 : qi);
+          int mi = chv_sat6(qi);
           if (i == j) continue;
           if ((mi < 0 ? -mi : mi) < low) low = mi < 0 ? -mi : mi;
           others ^= mi < 0;
         end
         r_new = (others ? -1 : 1) * chv_model::norm(norm_code, low);
-        expected = q + r_new;
-        expected = expected > 127 ? 127 : (expected < -127 ? -127 : expected);
+        expected = chv_sat8(q + r_new);
         parity ^= expected < 0;
         if (p_out[j] != expected)
           chv_log::error($sformatf("check update w %0d slot %0d: P %0d expected %0d", weight, j, p_out[j], expected));
@@ -503,8 +502,7 @@ class chv_search_ref;
       foreach (path[i]) model.forced[path[i]] = 1;
       model.forced[variable] = 1;
       model.restore(base);
-      model.post[variable] = chv_model::sat8(base.post[variable] + (base.post[variable] < 0 ? 31 : -31) -
-                                             model.prior[variable]);
+      model.post[variable] = chv_forced_post(base.post[variable], model.prior[variable]);
       if (phase(0, job.trial_iter, base.u, pushed)) return 1;
       if (pushed != null && level + 1 < job.depth) begin
         bit ended;
