@@ -1,6 +1,7 @@
 localparam int SNAP_CS_W = LANES + (LANES / 4) * (2 * `CHV_MAG_W + `CHV_POS_W);
 localparam int SNAP_POST_W = LANES * `CHV_POST_W;
 localparam int LANE_MSG_W = LANES * `CHV_MSG_W;
+localparam int LANE_Q_W = LANES * `CHV_Q_W;
 
 // one sweep or parity-only pass as the design ran it, rows by index
 class chv_pass_trace;
@@ -19,7 +20,7 @@ class chv_pass_trace;
   bit [SNAP_CS_W-1:0] snap_cs[int];
   bit [SNAP_POST_W-1:0] snap_post[int];
   bit [LANE_MSG_W-1:0] r_old[int];
-  bit [LANE_MSG_W-1:0] msg[int];
+  bit [LANE_Q_W-1:0] q[int];
   bit [LANE_MSG_W-1:0] r_new[int];
   bit [LANES-1:0] hd_new[int];
 endclass
@@ -95,9 +96,9 @@ class chv_restore_check;
     return current.passes.size() - 1;
   endfunction
 
-  static function void row_scanned(int index, int row, bit [LANE_MSG_W-1:0] msg);
+  static function void row_scanned(int index, int row, bit [LANE_Q_W-1:0] q);
     if (current == null || index < 0 || index >= current.passes.size()) return;
-    if (current.passes[index].traced) current.passes[index].msg[row] = msg;
+    if (current.passes[index].traced) current.passes[index].q[row] = q;
   endfunction
 
   static function void row_written(int index, int row, bit [SNAP_CS_W-1:0] cs, bit [SNAP_POST_W-1:0] post,
@@ -119,6 +120,10 @@ class chv_restore_check;
 
   static function int lane_message(bit [LANE_MSG_W-1:0] bus, int lane);
     return int'($signed(bus[lane*`CHV_MSG_W+:`CHV_MSG_W]));
+  endfunction
+
+  static function int lane_q(bit [LANE_Q_W-1:0] bus, int lane);
+    return int'($signed(bus[lane*`CHV_Q_W+:`CHV_Q_W]));
   endfunction
 
   static function bit [2*`CHV_MAG_W+`CHV_POS_W-1:0] descriptor(bit [SNAP_CS_W-1:0] cs, int d);
@@ -247,7 +252,7 @@ class chv_restore_check;
     for (int r = 0; r < code.w; r++) begin
       string difference;
       int r_old[LANES];
-      if (!capture.read_cs.exists(r) || !trial.read_cs.exists(r) || !trial.r_old.exists(r) || !trial.msg.exists(r) ||
+      if (!capture.read_cs.exists(r) || !trial.read_cs.exists(r) || !trial.r_old.exists(r) || !trial.q.exists(r) ||
           !trial.hd_new.exists(r) || (trial.restore && !trial.snap_cs.exists(r))) begin
         chv_log::error($sformatf("%s: row %0d of the capture or of the first sweep was not seen", name, r));
         return;
@@ -271,7 +276,7 @@ class chv_restore_check;
         chv_log::error($sformatf("%s: row %0d as sweep %0d read it differs from the capture in sweep %0d, %s", name,
                                  r, trial.sweep, capture.sweep, difference));
 
-      // messages from the base state, forced at the candidate's first occurrence
+      // Q from the base state, forced at the candidate's first occurrence
       decode_r_old(code, r, capture.read_cs[r], r_old);
       for (int lane = 0; lane < code.row_active[r]; lane++) begin
         int expected;
@@ -284,11 +289,11 @@ class chv_restore_check;
         base_post = lane_post(capture.read_post[r], lane);
         if (r == force_row && lane == force_lane)
           base_post = chv_forced_post(base_post, prior[variable]);
-        expected = chv_sat6(base_post - r_old[lane]);
-        if (lane_message(trial.msg[r], lane) != expected)
-          chv_log::error($sformatf("%s: row %0d lane %0d%s message %0d, expected %0d", name, r, lane,
+        expected = base_post - r_old[lane];
+        if (lane_q(trial.q[r], lane) != expected)
+          chv_log::error($sformatf("%s: row %0d lane %0d%s Q %0d, expected %0d", name, r, lane,
                                    (r == force_row && lane == force_lane) ? " (forced)" : "",
-                                   lane_message(trial.msg[r], lane), expected));
+                                   lane_q(trial.q[r], lane), expected));
         hd_new = chv_sat8(base_post - r_old[lane] + lane_message(trial.r_new[r], lane)) < 0;
         if (trial.hd_new[r][lane] != hd_new)
           chv_log::error($sformatf("%s: row %0d lane %0d%s hard decision after the update %0d, expected %0d", name, r,

@@ -22,7 +22,7 @@ module chv_restore_mon #(
     input wire [                             $clog2(N_MAX)-1:0] force_var,
     input wire [                              `CHV_PRIOR_W-1:0] force_prior,
     input wire                                                  sc_valid,
-    input wire [                         LANES*`CHV_MSG_W-1:0] sc_msg,
+    input wire [                           LANES*`CHV_Q_W-1:0] sc_q,
     input wire                                                  wb_valid,
     input wire [                             $clog2(W_MAX)-1:0] wb_row,
     input wire [LANES+(LANES/4)*(2*`CHV_MAG_W+`CHV_POS_W)-1:0] wb_cs_old,
@@ -72,7 +72,7 @@ module chv_restore_mon #(
           chv_log::error($sformatf("restore monitor: WB row %0d, expected row %0d", wb_row, wb_row_seen));
         chv_restore_check::row_written(wb_pass, wb_row, wb_cs_old, wb_post_old, wb_r_new);
       end
-      if (sc_valid && pipe_adv_back && sc_known) chv_restore_check::row_scanned(sc_pass, sc_row, sc_msg);
+      if (sc_valid && pipe_adv_back && sc_known) chv_restore_check::row_scanned(sc_pass, sc_row, sc_q);
       pass_index = -1;
       if (rd_valid && pipe_adv_front)
         pass_index = chv_restore_check::row_read(
@@ -122,7 +122,7 @@ bind chv_top chv_restore_mon #(
     .force_var     (force_var),
     .force_prior   (force_prior),
     .sc_valid      (sc_valid),
-    .sc_msg        (sc_msg),
+    .sc_q          (sc_q),
     .wb_valid      (wb_valid),
     .wb_row        (wb_row),
     .wb_cs_old     (wb_cs_old),
