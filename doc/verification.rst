@@ -22,9 +22,10 @@ File                          Contents
 ``dv/tb/chv_if.sv``           port interfaces and the cycle counter
 ``dv/tb/chv_tb_pkg.sv``       build constants and the classes below
 ``dv/tb/chv_code.svh``        edge table, its memory image and the check pass
-``dv/tb/chv_arith.svh``       saturation, normalization, prior, history count
-                              and LFSR functions, shared with the unit
-                              testbenches
+``dv/tb/chv_arith.svh``       saturation, normalization, forcing, prior,
+                              history count and LFSR functions, the one copy
+                              that the model, the unit testbenches and the
+                              posterior checker use
 ``dv/tb/chv_model.svh``       decoder and search model, check-node helper
 ``dv/tb/chv_restore.svh``     trace of the restore and working-state sweeps and
                               its comparison with the captured base
@@ -169,7 +170,7 @@ Restore check
 signals of the microarchitecture document. Every row that leaves RD opens or
 extends the trace of its sweep or parity-only pass, with its issue cycle,
 ``rd_restore``, ``rd_force_en``, ``force_var``, ``force_prior``,
-``rd_snap_cs``, ``rd_snap_post`` and ``rd_r_old``. The same row's ``sc_msg``
+``rd_snap_cs``, ``rd_snap_post`` and ``rd_r_old``. The same row's ``sc_q``
 is taken when SC advances, and ``wb_cs_old`` and ``wb_post_old`` when WB
 advances. The monitor follows a row from RD to WB by the advance enables and
 reports an error when ``wb_row`` disagrees. A trace is kept per job and
@@ -192,8 +193,8 @@ design reads, which is the data that a capture stores. For trial t the scoreboar
 * ``force_var`` equal to the model's candidate and ``force_prior`` equal to
   its prior,
 * ``rd_r_old`` of every active lane decoded from the captured check state,
-  and ``sc_msg`` of every first-occurrence lane equal to
-  ``sat6(P - R_old)``, where P is the captured posterior and, at the
+  and ``sc_q`` of every first-occurrence lane equal to ``P - R_old``
+  without saturation, where P is the captured posterior and, at the
   candidate's first occurrence, ``sat8(P + f - p)`` with ``f = +31`` when P
   is negative and -31 otherwise,
 * the restore window against IC.
