@@ -279,6 +279,11 @@ Test                    Purpose
 ``back_to_back``        jobs back to back on both prior buffers, with prior
                         and syndrome loads overlapping decoding
 ``layer_hazard``        one row per layer and adjacent rows sharing variables
+``sweep_drain``         three-row table in which each row shares a variable
+                        with the row before it, so that the last row of
+                        every sweep after the first drains the three extra
+                        cycles of the cycle bound, and at least one job
+                        must run two sweeps
 ``late_flip_r1``        two-row table at iteration limit 1 where the sweep's
                         only unsatisfied evidence is a late flip and the
                         final hard decision satisfies the syndrome, which

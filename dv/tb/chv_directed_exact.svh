@@ -123,6 +123,7 @@ class chv_directed_exact extends chv_directed_search;
       end
       "exact_x4": tests.frozen_cases("x4", '{"pop"}, find);
       "exact_x5": tests.exact_random();
+      "sweep_drain": tests.sweep_drain();
       default: chv_log::error($sformatf("unknown test %s", test));
     endcase
   endtask
@@ -570,6 +571,60 @@ class chv_directed_exact extends chv_directed_search;
     chv_log::info($sformatf("exact_random: %0d jobs on one-row tables, %0d full-budget jobs with deep pops", one_row, deep));
     if (deep == 0) chv_log::error("no full-budget job with pops from the deepest level was found");
     if (one_row == 0) chv_log::error("no job ran on a one-row table");
+  endtask
+
+  // three rows in a chain, each stalling behind the one before, so that the last row of a sweep loses
+  // a cycle to the row ahead, one to the hold of its own first row at WB and one to its own stall
+  function chv_code chain_table();
+    chv_code code = new(4, 3, 3);
+    int label[$] = '{0, 1, 2, 3};
+    label.shuffle();
+    for (int r = 0; r < 3; r++) begin
+      code.set_desc(r, 0, r, 2);
+      code.set_slot(r, 0, label[r]);
+      code.set_slot(r, 1, label[r + 1]);
+      code.layer_end[r] = 1;
+    end
+    return code;
+  endfunction
+
+  task automatic sweep_drain();
+    int long_jobs = 0;
+    name = "sweep_drain";
+    for (int round = 0; round < 3; round++) begin
+      chv_code code = chain_table();
+      int prior[];
+      prior = new[code.n];
+      foreach (prior[v]) prior[v] = (chv_code_gen::pick(0, 62) - 31) / (round + 1);
+      code.prepare();
+      setup(code, prior);
+      for (int i = 0; i < scale(6); i++) begin
+        chv_job job = new();
+        chv_expect exp;
+        chv_result res;
+        bit s[];
+        int attempt = 0;
+        job.tag = 8'h10 * round + i;
+        job.max_iter = chv_code_gen::pick(3, 10);
+        job.norm = chv_code_gen::pick(0, 3);
+        job.window = chv_code_gen::pick(1, 8);
+        job.seed = chv_code_gen::pick(0, 65535);
+        job.prior_buffer = chv_code_gen::pick(0, 1);
+        s = new[code.m];
+        do begin
+          chv_model model = new(code);
+          foreach (s[c]) s[c] = chv_code_gen::pick(0, 1);
+          res = model.decode(job, prior, s);
+          attempt++;
+        end while (res.sweeps < 2 && attempt < 40);
+        long_jobs += res.sweeps >= 2;
+        env.submit(job, exp);
+        env.send_syndrome(exp, s);
+      end
+      env.drain();
+    end
+    chv_log::info($sformatf("sweep_drain: %0d jobs of two or more sweeps", long_jobs));
+    if (long_jobs == 0) chv_log::error("no job on the chain table ran a second sweep");
   endtask
 
   function void cross_check(chv_job job, chv_expect exp);
