@@ -931,8 +931,9 @@ and for a build that is not included it adds the run. A line
 prints the reason. A test named in ``dv/tests/known_issues.txt`` for a
 build is left out of that build in the same way, because a failing run
 leaves incomplete data, and every other failing run fails the target. A run
-or skip line whose test is not in the test list fails the target. The marker ``start=random`` is dropped, because every
-Verilator run starts from a random two-state state.
+or skip line whose test is not in the test list fails the target. The
+marker ``start=random`` is dropped, because every Verilator run starts from
+a random two-state state.
 
 Verilator runs the search tests that draw tables until the model shows a
 case many times slower than the team simulator, because they randomize a
@@ -946,9 +947,12 @@ generates for each build showed. The large build differs in the number of
 instances (64 lanes, four snapshots, more merge levels of the candidate
 sort), which the small build cannot reach. The list therefore adds 16 short
 runs of the large build. Their coverage compile is the longest step of the
-target. With four compile jobs on this machine under other load it took 8
-and 16 minutes in two runs, 5 and 6 of them in Verilator's conversion of
-the source, against 2 and 3 minutes for the small build.
+target, and every small-build run ends before it. With four compile threads
+and four simulations at a time, on this machine of 8 cores under other
+load, it took 9 and 13 minutes in runs at commits ``b4c452d`` and
+``37f0b2a``, against 2 minutes for the small build, and the whole target
+took 9.6 and 14.0 minutes. A run on 8 idle cores was not timed. Because the
+compile is the critical path, it is expected to take no longer there.
 
 Not measured
 ~~~~~~~~~~~~
@@ -1006,25 +1010,24 @@ files without code         ``chv_top``, ``chv_synd`` and ``chv_vnu_xbar``
 Results
 ~~~~~~~
 
-The figures below come from one run of ``make coverage`` on the RTL of
-the exact-count revision (commit ``eb84595``), with two simulations at a
-time. It took 553 s. The target failed, because the unit test ``tb_vnu``
-fails at that commit in both simulators, so its two runs left no data. The
-other 85 runs passed and left data.
+The figures below come from one run of ``make coverage`` at commit
+``b4c452d``, with four simulations at a time (``COVERAGE_ARGS="--jobs 4"``,
+``NPROC=4``). It took 9.6 minutes, and the target passed. All 89 runs of the
+list passed and left data.
 
 =====================  ==============  ===============
 File                   Lines           Branches
 =====================  ==============  ===============
 ``chv_bt.v``           42/42           41/42
-``chv_bt_decide.v``    34/34           26/26
+``chv_bt_decide.v``    31/31           30/30
 ``chv_bt_pipe.v``      37/37           34/34
 ``chv_bt_search.v``    17/17           18/18
 ``chv_bt_snap.v``      11/11           8/8
-``chv_cnu.v``          57/57           26/26
+``chv_cnu.v``          70/70           44/44
 ``chv_code.v``         69/69           54/54
-``chv_code_check.v``   140/140         54/54
+``chv_code_check.v``   165/165         57/58
 ``chv_osc.v``          29/29           32/32
-``chv_osc_merge.v``    14/14           12/12
+``chv_osc_merge.v``    32/32           12/12
 ``chv_ram_1p.v``       1/1             4/4
 ``chv_ram_2p.v``       2/2             6/6
 ``chv_regs_q.v``       91/91           98/98
@@ -1032,17 +1035,19 @@ File                   Lines           Branches
 ``chv_synd_gather.v``  0/0             2/2
 ``chv_synd_intake.v``  42/42           53/53
 ``chv_synd_parity.v``  27/27           16/16
-``chv_vnu.v``          9/9             35/36
+``chv_vnu.v``          9/9             31/32
 ``chv_vnu_bank.v``     15/15           22/22
-total                  664/664 (100)   549/551 (99.6)
-large build alone      659/663 (99.4)  546/551 (99.1)
-small build alone      664/664 (100)   549/551 (99.6)
+total                  717/717 (100)   570/573 (99.5)
+large build alone      712/716 (99.4)  567/573 (99.0)
+small build alone      717/717 (100)   570/573 (99.5)
 =====================  ==============  ===============
 
 Every cover point of the test plan and every assertion ``cover`` statement
-was hit (85), apart from the 20 excluded bins.
+was hit (86), apart from the 20 excluded bins. ``drain_of_three_cover``,
+the full extra drain of the cycle bound, is reached by ``sweep_drain``
+alone.
 
-The two branch arms that no run takes are listed below. Neither is
+The three branch arms that no run takes are listed below. None is
 excluded.
 
 ==============================================  ==============================
@@ -1052,6 +1057,9 @@ Branch arm                                      Note
 low                                             because ``chv_bt`` leaves
                                                 ``ST_SEND`` only after
                                                 ``result_done``
+``chv_code_check.v``, ``lowest_desc`` with no   unreachable, because the
+bit set                                         function is called only when
+                                                its argument is not zero
 ``chv_vnu.v``, forcing from a prior written     a forced variable whose prior
 as -32                                          was written as -32
 ==============================================  ==============================
