@@ -295,7 +295,7 @@ class chv_restore_check;
         if (!code.first_occ[r * LANES + lane]) continue;
         forced = r == force_row && lane == force_lane;
         base_post = lane_post(capture.read_post[r], lane);
-        if (forced) base_post = chv_sat8(base_post + (base_post < 0 ? `CHV_MSG_MAX : -`CHV_MSG_MAX) - prior[variable]);
+        if (forced) base_post = chv_forced_post(base_post, prior[variable]);
 
         // Q is not saturated, so it is compared at full width
         expected = base_post - r_old[lane];
