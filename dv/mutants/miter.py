@@ -7,6 +7,8 @@ import sys
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
+# the rank compare of chv_osc_merge unrolls past slang's default limit of 4000
+SLANG_OPTIONS = ["--unroll-limit=1000000"]
 TABLE = ROOT / "dv/mutants/table.tsv"
 PROOFS = ROOT / "dv/mutants/proofs"
 
@@ -34,7 +36,7 @@ def build_list(build):
 def read_units(defines, sources, tops, cut, params=()):
     options = ["-I", str(ROOT / "rtl")] + [f"-D {define}" for define in defines]
     if not cut:
-        command = ["read_slang"] + options + [str(source) for source in sources]
+        command = ["read_slang"] + SLANG_OPTIONS + options + [str(source) for source in sources]
         return [" ".join(command + [f"--top {top}" for top in tops])]
 
     # Yosys' own reader is used here, because read_slang drives the static variable of a
@@ -214,7 +216,7 @@ def main():
         units = sources + [twin] + extra
         read = "\n".join(read_units(defines, units, tops, True, params) + [f"read_verilog -sv -formal {miter}"])
     else:
-        read = ["read_slang", "-I", str(ROOT / "rtl")] + [f"-D {define}" for define in defines]
+        read = ["read_slang"] + SLANG_OPTIONS + ["-I", str(ROOT / "rtl")] + [f"-D {define}" for define in defines]
         read += [str(source) for source in sources] + [str(twin)] + [str(path) for path in extra]
         read = " ".join(read + [str(miter), "--top", "mutant_miter"])
 
