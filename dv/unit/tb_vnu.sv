@@ -56,6 +56,9 @@ module tb_vnu;
     bit first;
     bit last;
     int sweep;
+    bit force_en;
+    int force_var;
+    logic [PRIOR_W-1:0] force_raw;
     int r_old[LANES];
     int msg[LANES];
     int q[LANES];
@@ -84,6 +87,9 @@ module tb_vnu;
   logic                     rd_valid = 1'b0;
   logic                     rd_parity = 1'b0;
   logic [  LANES*MSG_W-1:0] rd_r_old = '0;
+  logic                     rd_force_en = 1'b0;
+  logic [        VAR_W-1:0] force_var = '0;
+  logic [      PRIOR_W-1:0] force_prior = '0;
   logic                     sc_valid = 1'b0;
   wire  [    LANES*Q_W-1:0] sc_q;
   logic                     wb_valid = 1'b0;
@@ -134,9 +140,9 @@ module tb_vnu;
       .rd_r_old      (rd_r_old),
       .rd_restore    (1'b0),
       .rd_snap_post  ('0),
-      .rd_force_en   (1'b0),
-      .force_var     ('0),
-      .force_prior   ('0),
+      .rd_force_en   (rd_force_en),
+      .force_var     (force_var),
+      .force_prior   (force_prior),
       .sc_valid      (sc_valid),
       .sc_q          (sc_q),
       .wb_valid      (wb_valid),
@@ -218,6 +224,9 @@ module tb_vnu;
   int                 init_rows = 0;
   int                 low_priors = 0;
   int                 small_tables = 0;
+  int                 forced_up = 0;
+  int                 forced_down = 0;
+  int                 forced_low = 0;
 
   `include "chv_arith.svh"
 
@@ -235,6 +244,9 @@ module tb_vnu;
     empty.first  = 0;
     empty.last   = 0;
     empty.sweep  = -1;
+    empty.force_en = 0;
+    empty.force_var = 0;
+    empty.force_raw = '0;
     return empty;
   endfunction
 
@@ -302,8 +314,18 @@ module tb_vnu;
 
   task automatic queue_sweep(bit zero_r, bit follows, bit parity);
     flight_t entry;
+    int      row_index;
 
     entry = bubble();
+
+    // a forced trial sweep names a variable of the table, or now and then one outside it
+    if (!parity && $urandom_range(2) == 0) begin
+      row_index = $urandom_range(rows_used - 1);
+      entry.force_en  = 1;
+      entry.force_var = (rows[row_index].slots == 0 || $urandom_range(7) == 0) ?
+          $urandom_range(N_MAX - 1) : rows[row_index].var_index[$urandom_range(rows[row_index].slots - 1)];
+      entry.force_raw = ($urandom_range(7) == 0) ? 6'h20 : $urandom();
+    end
     for (int row = 0; row < rows_used; row++) begin
       entry.valid  = 1;
       entry.row    = row;
@@ -382,6 +404,13 @@ module tb_vnu;
         end
         hd_old[lane] = post[v] < 0;
         q[lane] = post[v] - entry.r_old[lane];
+        if (entry.force_en && row.first[lane] && v == entry.force_var) begin
+          q[lane] = chv_sat8(post[v] + ((post[v] < 0) ? MSG_MAX : -MSG_MAX) - chv_prior_value(entry.force_raw)) -
+              entry.r_old[lane];
+          if (entry.force_raw == 6'h20) forced_low++;
+          else if (post[v] < 0 && entry.force_raw != 0) forced_up++;
+          else if (entry.force_raw != 0) forced_down++;
+        end
         entry.q[lane] = q[lane];
         entry.msg[lane] = chv_sat6(q[lane]);
         magnitude = (entry.msg[lane] < 0) ? -entry.msg[lane] : entry.msg[lane];
@@ -499,6 +528,9 @@ module tb_vnu;
     for (int lane = 0; lane < LANES; lane++) begin
       rd_r_old[lane*MSG_W+:MSG_W] = rd.valid ? rd.r_old[lane] : noise_message();
     end
+    rd_force_en = rd.valid ? rd.force_en : $urandom_range(1);
+    force_var   = (rd.valid && rd.force_en) ? rd.force_var : $urandom();
+    force_prior = (rd.valid && rd.force_en) ? rd.force_raw : $urandom();
 
     sc_valid  = sc.valid;
     wb_valid  = wb.valid;
@@ -859,18 +891,19 @@ module tb_vnu;
 
     if (stalls == 0 || bypass_reads == 0 || holds == 0 || drops == 0 || parity_rows == 0 ||
         late_flips == 0 || offers == 0 || parity_offers == 0 || copies[0] == 0 || copies[1] == 0 || copies[2] == 0 ||
-        boundary_copies == 0 || low_priors == 0 || small_tables == 0) begin
+        boundary_copies == 0 || low_priors == 0 || small_tables == 0 || forced_up == 0 || forced_down == 0 ||
+        forced_low == 0) begin
       $display(
-          "ERROR stimulus missed a case: stalls %0d, bypass %0d, holds %0d, drops %0d, parity %0d, late %0d, offers %0d (parity %0d), copies %0d/%0d/%0d, boundary %0d, priors -32 %0d, small %0d",
+          "ERROR stimulus missed a case: stalls %0d, bypass %0d, holds %0d, drops %0d, parity %0d, late %0d, offers %0d (parity %0d), copies %0d/%0d/%0d, boundary %0d, priors -32 %0d, small %0d, forced %0d/%0d/%0d",
           stalls, bypass_reads, holds, drops, parity_rows, late_flips, offers, parity_offers, copies[0],
-          copies[1], copies[2], boundary_copies, low_priors, small_tables);
+          copies[1], copies[2], boundary_copies, low_priors, small_tables, forced_up, forced_down, forced_low);
       errors++;
     end
 
     $display(
-        "rows %0d (parity %0d), init rows %0d, stalls %0d, bypass reads %0d, holds %0d, drops %0d, late flips %0d, offers %0d, copies %0d/%0d/%0d, correction bits %0d",
+        "rows %0d (parity %0d), init rows %0d, stalls %0d, bypass reads %0d, holds %0d, drops %0d, late flips %0d, offers %0d, copies %0d/%0d/%0d, correction bits %0d, forced from a negative base %0d, from a non-negative base %0d, with prior -32 %0d",
         rows_checked, parity_rows, init_rows, stalls, bypass_reads, holds, drops, late_flips,
-        offers, copies[0], copies[1], copies[2], corr_bits);
+        offers, copies[0], copies[1], copies[2], corr_bits, forced_up, forced_down, forced_low);
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
     $finish;
