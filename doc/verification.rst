@@ -1059,8 +1059,11 @@ each. They are deliberate test bugs, and every one is applied only to a copy
 of ``rtl/`` in the build folder. The product holds no switch for them.
 
 The table holds 30 rows, 15 on control lines and 15 on datapath lines. It is
-committed before any run. A row leaves it only when its copy does not build
-or its line is gone from the RTL, and later draws only add rows.
+committed before any run. A row leaves it only when its copy does not build.
+When the RTL moves a row's line, the row is given the line's new number. When
+the line itself is gone, the row is replaced by the same operator on the code
+that took over the line's job, and its note says so. Later draws only add
+rows.
 
 =========  ==============================================================
 Column     Contents
@@ -1068,7 +1071,7 @@ Column     Contents
 id         ``m01`` onwards, in file and line order of the draw
 file       RTL file, relative to the repository
 line       line number in the commit of the next column
-commit     commit that the line was drawn from
+commit     commit in which the line number counts
 unit       ``bt``, ``cnu``, ``code``, ``osc``, ``regs_q``, ``synd`` or
            ``vnu``
 class      ``control`` or ``datapath``
@@ -1079,6 +1082,8 @@ test       the test that must catch the fault, as a test list entry
            (kind, build, name, seed)
 status     ``open``, ``killed``, ``survived``, ``equivalent`` or ``waived``,
            the last two followed by the reason
+note       where the row was drawn, when its line has moved since, and
+           why a row was replaced or given another test
 =========  ==============================================================
 
 Drawing
@@ -1145,8 +1150,8 @@ killed       the test failed on a check: an ``ERROR`` line of the
              testbench, a failed assertion or the cycle watchdog
 survived     the test passed
 build-error  the copy does not compile, and the row leaves the table
-gone         the line no longer reads as the old text, and the row leaves
-             the table
+gone         the line no longer reads as the old text, which fails the
+             run until the row is moved or replaced
 timeout      the wall-clock limit (``MUTANT_TIMEOUT``, 900 s) stopped the
              run
 error        the run failed with no check firing
@@ -1177,7 +1182,9 @@ of the first reset. Registers without a reset start at zero in both units,
 so the proof covers that one power-up state. The harness is proved with
 ``abc pdr`` after ``scorr`` in SymbiYosys, with the small build. A task can
 be named as the second argument (``prove`` for k-induction, ``bmc``), and
-only a passing ``pdr`` or ``prove`` task counts as a proof.
+only a passing ``pdr`` or ``prove`` task counts as a proof. The RTL is read
+by ``read_slang`` with its unroll limit raised to one million, because the
+rank compare of ``chv_osc_merge`` unrolls past the default of 4,000.
 
 A fault in a reset value changes an output of its unit, so such a row is
 proved in steps, listed in ``dv/mutants/proofs/steps.tsv``. One step
@@ -1206,23 +1213,24 @@ which keep every line of its logic.
 
 Every proof below ends in ``abc scorr``, whose one-step induction matches
 every register of the faultless unit with its twin, after which ``pdr``
-closes at frame 1. Wall-clock times were taken on a loaded machine.
+closes at frame 1. The times are those of the run on commit ``cb851d5``,
+three slots on a loaded machine.
 
 =====  ======================================================================
 Row    Proof
 =====  ======================================================================
-m23    ``chv_synd_intake`` miter of every output, passed
-m15    ``chv_osc`` miter of every output, passed
+m23    ``chv_synd_intake`` miter of every output, passed in 11 s
+m15    ``chv_osc`` miter of every output, passed in 462 s
 m25    ``chv_synd_parity`` with ``sum_exact`` compared under ``sum_valid``,
-       passed, and ``chv_bt`` consumer of ``sum_exact`` under ``sum_valid``
-       with the snapshot memory cut, passed in 45 s
+       passed in 9 s, and ``chv_bt`` consumer of ``sum_exact`` under
+       ``sum_valid`` with the snapshot memory cut, passed in 53 s
 m01    ``chv_bt`` with ``res_sweeps`` compared under ``res_valid`` and the
-       snapshot memory cut, passed in 95 s, and ``chv_synd_format``
-       consumer of ``res_sweeps`` under ``res_valid``, passed in 5 s
+       snapshot memory cut, passed in 39 s, and ``chv_synd_format``
+       consumer of ``res_sweeps`` under ``res_valid``, passed in 2 s
 m09    ``chv_code`` miter of every output with its four memories cut, at
        ``N_MAX`` 64, ``M_MAX`` 32, ``E_MAX`` 256 and ``W_MAX`` 16, passed in
-       176 s. At the small build's sizes it did not finish in 1,200 s,
-       still building its model
+       85 s. At the small build's sizes it did not finish in 1,200 s in an
+       earlier run, still building its model
 m07    the ``chv_code`` miter was stopped at 6 GB while its AIG was built,
        before memories were cut
 m30    ``chv_vnu_bank`` harness, passed under two assumptions that are not
@@ -1230,10 +1238,40 @@ m30    ``chv_vnu_bank`` harness, passed under two assumptions that are not
        and a row is visited with its first flag before any other visit
 =====  ======================================================================
 
-Each cut proof was checked against a fault that must show. Comparing
-``res_sweeps`` of m01 at all times fails at step 1, inverting the snapshot
-write data in the faulty copy fails on the cut write data, a consumer copy
-of ``chv_bt`` whose ``sum_exact`` may differ at all times fails, and the
-``chv_code`` miter of the killed row m08 fails.
+Each kind of proof was checked against a fault that must show, on commit
+``cb851d5``. Comparing ``res_sweeps`` of m01 at all times fails (82 s), the
+``chv_code`` miter of the killed row m08, with the cut and sizes of m09,
+fails (120 s), and the ``chv_osc`` miter of the killed row m17 fails at
+frame 7 (1,090 s). Two controls of an earlier run were not repeated:
+inverting the snapshot write data in the faulty copy, which failed on the
+cut write data, and a consumer copy of ``chv_bt`` whose ``sum_exact`` may
+differ at all times, which failed.
+
+Results
+~~~~~~~
+
+``make mutants`` on commit ``cb851d5`` (``MUTANT_JOBS=3``) killed 23 rows,
+proved 5 equivalent and listed the 2 waived rows, with no row open. It took
+468 s. Every test named in the table passed on the unchanged copy.
+
+The timing changes rewrote the lines of m04 and m05 in ``chv_cnu.v``. m04
+now widens the check-state read enable of the issue stage
+(``is_valid & pipe_adv_front``), which took over from the decode stage. m05
+now inverts the descriptor match of the gather that collects the first and
+second minimum of each check, which replaced the segment-end select of the
+scan. Both are killed by ``tb_cnu``. Seventeen other rows moved and were
+given their new line numbers.
+
+m28 (the forcing step of a negative base added to the prior instead of
+subtracted) was named against ``search_random`` seed 1. That test fails on
+the unchanged RTL of this commit, because the restore monitor is still bound
+to ``sc_msg``, which the scan stage no longer has. With the monitor changed
+to read ``sc_q`` (outside this commit), the test passes with the fault in
+place. Of its 25 trials, 24 force from a non-negative base, and the one from
+a negative base has a prior of zero, where the fault changes nothing.
+``tb_vnu`` now forces a variable in a third of its sweeps, from both signs
+of the base and with the prior -32, and checks Q of the forced lane, so it
+became the row's test. It kills m28 on its own check and on
+``q_follows_forcing`` of ``chv_vnu_sva``.
 
 A unit's rows join CI in the same change in which its own tests first pass.
