@@ -296,3 +296,68 @@ or ambiguities of the specification.
        first row, as the cycle bound does.
      - restore window check of ``chv_restore_mon`` against IC on every
        restore, ``restore_window_within_ic`` in ``chv_bt_sva``
+
+Review of the timing changes
+----------------------------
+
+The changes that shortened the failing paths (the check scan by pairwise
+compares, the check-state read in IS, Q unsaturated into SC, the register
+stage of the check pass and the grouped rank compare of the oscillation
+merge, see ``syn/README.rst``) do not change the architecture. They were
+still reviewed, after they were merged, by a reviewer who had no part in
+them, against ``interface.rst`` and ``microarchitecture.rst``. The reviewer
+compared the new scan with a reference of the specification on 20,000 rows
+of the small build and 50,000 rows of the large build, checked the clamp of
+Q on all 512 values, the lowest-index trees exhaustively at widths 4 and 16,
+and the grouped compare on 400,000 pairs, and found no RTL defect.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 8 32 23
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - The scan stage's message register was renamed, and the bind of the
+       restore monitor still named it, so the monitor read an undriven
+       implicit net and every test with a trial failed.
+     - high
+     - The monitor takes the unsaturated Q at full width and sets the
+       default net type to none, so a missing name fails to compile. It
+       reports an error when the design restored and no row was compared.
+     - every top-level search test, the planted faults of
+       ``dv/mutants/restore_faults.sh``
+   * - T2
+     - The synthesis notes stated that a commit ends two cycles later. The
+       delay is two cycles for a passing table and for a fault before the
+       last row, one for a fault in the last row and for the table-wide
+       codes, and none for ``DIMS``.
+     - low
+     - ``syn/README.rst`` states the delays. No latency of the
+       specification depends on the drain of the check pass.
+     - ``errors_basic`` (every commit fault), ``commit_rules``
+   * - T3
+     - Mutants m04 and m05 named lines that the scan rewrite removed.
+     - low
+     - Both now mutate the code that took over their job, with the reason
+       in the table's note column.
+     - ``make mutants``
+   * - T4
+     - The unit testbench of the check-node unit tied the restore input
+       low and drove no lane of an invalid descriptor.
+     - low
+     - ``tb_cnu`` mixes restore rows with same-row writes of every forward
+       case and drives invalid descriptors, with counters that fail a seed
+       that misses a case.
+     - ``tb_cnu``, the planted faults of ``dv/mutants/cnu_faults.sh``
+   * - T5
+     - Normalization of the check state now sits on the same-row forward,
+       inside the posterior loop, which has 0.02 ns of ideal-clock margin
+       left in the large build.
+     - low
+     - Open. The normalized lane magnitudes of SC could build the state
+       instead. Listed with the timing issues of ``syn/README.rst``.
+     - ``make synth``
