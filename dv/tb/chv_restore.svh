@@ -316,6 +316,11 @@ class chv_restore_check;
   endfunction
 
   static function void report();
+`ifdef CHV_NETLIST
+    // the monitor binds to unit signals, which a flat netlist no longer has
+    $display("restore checks not run on a netlist");
+    return;
+`endif
     if (!attached) begin
       chv_log::error("the restore monitor is not bound");
       return;
