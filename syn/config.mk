@@ -27,6 +27,11 @@ export MACRO_PLACE_HALO = 20 20
 # corners and floorplan
 export CORNERS = slow fast
 export HOLD_SLACK_MARGIN = 0.2
+
+# repair setup to 0.5 ns so that hold buffers and detailed routing keep it
+# positive, because the reduced build's macro-to-decode paths ended 0.6 ns
+# short at the slow corner with no margin
+export SETUP_SLACK_MARGIN = 0.5
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.6
 export USE_FILL = 1
