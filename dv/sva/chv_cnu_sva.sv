@@ -53,6 +53,17 @@ module chv_cnu_sva #(
   localparam CS_MIN2_LSB = POS_W;
   localparam CS_MIN1_LSB = POS_W + MAG_W;
 
+  // message of lane i decoded from a check-state row
+  function automatic logic [MSG_W-1:0] row_message(logic [CS_ROW_W-1:0] row, int i, logic [DESC_W-1:0] desc,
+                                                   logic [POS_W-1:0] pos);
+    logic [CS_DESC_W-1:0] field;
+    logic [MAG_W-1:0] magnitude;
+
+    field = row[LANES+desc*CS_DESC_W+:CS_DESC_W];
+    magnitude = (pos == field[CS_POS_LSB+:POS_W]) ? field[CS_MIN2_LSB+:MAG_W] : field[CS_MIN1_LSB+:MAG_W];
+    return row[i] ? -{1'b0, magnitude} : {1'b0, magnitude};
+  endfunction
+
   // own copy of the lane maps, staged as the pipeline advances
   logic [       LANES-1:0] rd_lane_valid;
   logic [LANES*DESC_W-1:0] rd_lane_desc;
@@ -122,15 +133,10 @@ module chv_cnu_sva #(
     r_new_from_state = 1'b1;
     for (int i = 0; i < LANES; i++) begin
       logic [DESC_W-1:0] desc;
-      logic [MAG_W-1:0] magnitude;
-      logic [CS_DESC_W-1:0] field;
       logic [MSG_W-1:0] message;
 
       desc = wb_lane_desc[i*DESC_W+:DESC_W];
-      field = state_wr_data[LANES+desc*CS_DESC_W+:CS_DESC_W];
-      magnitude = (wb_lane_pos[i*POS_W+:POS_W] == field[CS_POS_LSB+:POS_W]) ?
-          field[CS_MIN2_LSB+:MAG_W] : field[CS_MIN1_LSB+:MAG_W];
-      message = state_wr_data[i] ? -{1'b0, magnitude} : {1'b0, magnitude};
+      message = row_message(state_wr_data, i, desc, wb_lane_pos[i*POS_W+:POS_W]);
       if (wb_lane_valid[i] && wb_desc_valid[desc] && (wb_r_new[i*MSG_W+:MSG_W] !== message)) begin
         r_new_from_state = 1'b0;
       end
@@ -192,14 +198,9 @@ module chv_cnu_sva #(
     r_old_restored = 1'b1;
     for (int i = 0; i < LANES; i++) begin
       logic [DESC_W-1:0] desc;
-      logic [MAG_W-1:0] magnitude;
-      logic [CS_DESC_W-1:0] field;
 
       desc = rd_lane_desc[i*DESC_W+:DESC_W];
-      field = rd_snap_cs[LANES+desc*CS_DESC_W+:CS_DESC_W];
-      magnitude = (rd_lane_pos[i*POS_W+:POS_W] == field[CS_POS_LSB+:POS_W]) ?
-          field[CS_MIN2_LSB+:MAG_W] : field[CS_MIN1_LSB+:MAG_W];
-      snap_r_old[i*MSG_W+:MSG_W] = rd_snap_cs[i] ? -{1'b0, magnitude} : {1'b0, magnitude};
+      snap_r_old[i*MSG_W+:MSG_W] = row_message(rd_snap_cs, i, desc, rd_lane_pos[i*POS_W+:POS_W]);
       if (rd_lane_valid[i] && rd_desc_valid[desc] &&
           (rd_r_old[i*MSG_W+:MSG_W] !== snap_r_old[i*MSG_W+:MSG_W])) begin
         r_old_restored = 1'b0;
