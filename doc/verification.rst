@@ -1419,11 +1419,9 @@ scan. Both are killed by ``tb_cnu``. Seventeen other rows moved and were
 given their new line numbers.
 
 m28 (the forcing step of a negative base added to the prior instead of
-subtracted) was named against ``search_random`` seed 1. That test fails on
-the unchanged RTL of this commit, because the restore monitor is still bound
-to ``sc_msg``, which the scan stage no longer has. With the monitor changed
-to read ``sc_q`` (outside this commit), the test passes with the fault in
-place. Of its 25 trials, 24 force from a non-negative base, and the one from
+subtracted) was named against ``search_random`` seed 1. With the restore
+monitor reading ``sc_q``, that test passes with the fault in place. Of its
+25 trials, 24 force from a non-negative base, and the one from
 a negative base has a prior of zero, where the fault changes nothing.
 ``tb_vnu`` now forces a variable in a third of its sweeps, from both signs
 of the base and with the prior -32, and checks Q of the forced lane, so it
