@@ -1,4 +1,5 @@
 `include "chv_defs.vh"
+`default_nettype none
 
 module chv_bt_decide_formal #(
     parameter SNAPSHOTS = 2,
@@ -168,3 +169,5 @@ module chv_bt_decide_formal #(
       dut.map_reg[SLOT_W+:SLOT_W] != 1);
 
 endmodule
+
+`default_nettype wire

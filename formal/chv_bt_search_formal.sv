@@ -1,4 +1,5 @@
 `include "chv_defs.vh"
+`default_nettype none
 
 module chv_bt_search_formal #(
     parameter SNAPSHOTS    = 2,
@@ -255,3 +256,5 @@ module chv_bt_search_formal #(
   cover property (@(posedge clk) checking && trial_go && level == SNAPSHOTS - 1);
 
 endmodule
+
+`default_nettype wire

@@ -1,4 +1,5 @@
 `include "chv_defs.vh"
+`default_nettype none
 
 module chv_regs_q_formal (
     input logic clk,
@@ -410,3 +411,5 @@ module chv_regs_q_formal (
       jobq_head_slot == watch_slot);
 
 endmodule
+
+`default_nettype wire

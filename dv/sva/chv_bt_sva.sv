@@ -1,4 +1,5 @@
 `include "chv_defs.vh"
+`default_nettype none
 
 module chv_bt_sva #(
     parameter ROW_W         = 9,
@@ -685,3 +686,5 @@ bind chv_bt chv_bt_sva #(
     .save_en       (save_en),
     .saves_owed    (u_decide.save_count_reg)
 );
+
+`default_nettype wire

@@ -1,4 +1,5 @@
 `include "chv_defs.vh"
+`default_nettype none
 
 module chv_cnu_sva #(
     parameter N_MAX     = `CHV_N_MAX,
@@ -314,3 +315,5 @@ bind chv_cnu chv_cnu_sva #(
     .state_wr_en   (state_wr_en),
     .state_wr_data (state_wr_data)
 );
+
+`default_nettype wire

@@ -1,4 +1,5 @@
 `include "chv_defs.vh"
+`default_nettype none
 
 module chv_code_sva #(
     parameter W_MAX = `CHV_W_MAX,
@@ -293,3 +294,5 @@ bind chv_code chv_code_sva #(
       de_slots
     })
 );
+
+`default_nettype wire

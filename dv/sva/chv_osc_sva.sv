@@ -1,3 +1,5 @@
+`default_nettype none
+
 module chv_osc_sva #(
     parameter LANES     = 64,
     parameter SNAPSHOTS = 4,
@@ -198,3 +200,5 @@ bind chv_osc chv_osc_sva #(
     .best_load   (d_valid_reg),
     .best_list   (best_reg)
 );
+
+`default_nettype wire

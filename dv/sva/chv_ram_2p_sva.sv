@@ -1,3 +1,5 @@
+`default_nettype none
+
 module chv_ram_2p_sva #(
     parameter ADDR_W = 6
 ) (
@@ -39,3 +41,5 @@ bind chv_ram_2p chv_ram_2p_sva #(
     .wr_en  (wr_en),
     .wr_addr(wr_addr)
 );
+
+`default_nettype wire

@@ -1,3 +1,5 @@
+`default_nettype none
+
 module chv_regs_q_sva #(
     parameter PERF_CYCLES_W = 10,
     parameter PERF_SLOTS_W  = 15
@@ -257,3 +259,5 @@ bind chv_regs_q chv_regs_q_sva #(
     .perf_cycles_count(perf_cycles_reg),
     .perf_slots_count (perf_slots_reg)
 );
+
+`default_nettype wire

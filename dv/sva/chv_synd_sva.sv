@@ -1,3 +1,5 @@
+`default_nettype none
+
 module chv_synd_sva #(
     parameter N_W = 13
 ) (
@@ -215,3 +217,5 @@ bind chv_synd chv_synd_sva #(
     .buf_write      (u_intake.beat_write),
     .buf_write_sel  (u_intake.beat_buf)
 );
+
+`default_nettype wire

@@ -1,4 +1,5 @@
 `timescale 1ns / 1ps
+`default_nettype none
 
 module chv_top_sva (
     input logic clk,
@@ -434,3 +435,5 @@ module chv_top_sva (
 endmodule
 
 bind chv_top chv_top_sva u_top_sva (.*);
+
+`default_nettype wire

@@ -1,4 +1,5 @@
 `include "chv_defs.vh"
+`default_nettype none
 
 module chv_vnu_sva #(
     parameter N_MAX = 4096,
@@ -303,3 +304,5 @@ bind chv_vnu chv_vnu_sva #(
     .wb_lane_var   (wb_lane_var_reg),
     .wb_lane_active(wb_lane_active_reg)
 );
+
+`default_nettype wire

@@ -1,4 +1,5 @@
 `timescale 1ns / 1ps
+`default_nettype none
 
 interface chv_ctl_if (input logic clk);
   logic rst_n;
@@ -74,3 +75,5 @@ interface chv_result_if (input logic clk);
   logic tvalid;
   logic tready;
 endinterface
+
+`default_nettype wire

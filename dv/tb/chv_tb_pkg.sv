@@ -1,4 +1,5 @@
 `include "chv_defs.vh"
+`default_nettype none
 
 package chv_tb_pkg;
 
@@ -77,3 +78,5 @@ package chv_tb_pkg;
   `include "chv_directed_exact.svh"
 
 endpackage
+
+`default_nettype wire

@@ -1,4 +1,5 @@
 `timescale 1ns / 1ps
+`default_nettype none
 
 module tb_top;
   import chv_tb_pkg::*;
@@ -211,3 +212,5 @@ module tb_top;
     end
   end
 endmodule
+
+`default_nettype wire

@@ -1,4 +1,5 @@
 `include "chv_defs.vh"
+`default_nettype none
 
 module tb_cnu;
 
@@ -813,3 +814,5 @@ module tb_cnu;
   end
 
 endmodule
+
+`default_nettype wire

@@ -1,4 +1,5 @@
 `include "chv_defs.vh"
+`default_nettype none
 
 module tb_osc;
 
@@ -369,3 +370,5 @@ module tb_osc;
   end
 
 endmodule
+
+`default_nettype wire

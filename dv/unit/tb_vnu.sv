@@ -1,4 +1,5 @@
 `include "chv_defs.vh"
+`default_nettype none
 
 module tb_vnu;
 
@@ -910,3 +911,5 @@ module tb_vnu;
   end
 
 endmodule
+
+`default_nettype wire

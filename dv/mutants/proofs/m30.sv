@@ -1,4 +1,5 @@
 `include "chv_defs.vh"
+`default_nettype none
 
 module mutant_miter #(
     parameter ROWS   = 64,
@@ -146,3 +147,5 @@ module mutant_miter #(
   end
 
 endmodule
+
+`default_nettype wire
