@@ -25,6 +25,13 @@ check_tools = @for tool in $(1); do \
 VERILATOR_CMD = $(VERILATOR) --lint-only -Wall -Mdir build/lint rtl/lint_waivers.vlt -f $(1) --top-module $(2)
 SLANG_CMD = $(SLANG) --quiet --error-limit 50 -f $(1) --top $(2)
 
+# testbench lint, $(call ...,rtl file list,bench file list,top,work folder)
+# lint and style warnings are off but for IMPLICIT, which is an error, because the testbench
+# is not held to the RTL's lint rules
+TB_VERILATOR_CMD = $(VERILATOR) --lint-only --timing --assert --timescale 1ns/1ps -Wno-lint -Wno-style \
+	-Wno-SYMRSVDWORD -Wwarn-IMPLICIT -Werror-IMPLICIT -Mdir $(4) -f $(1) -f $(2) --top-module $(3)
+TB_SLANG_CMD = $(SLANG) --quiet --error-limit 50 --timescale 1ns/1ps -Werror=unused-implicit-net -f $(1) -f $(2) --top $(3)
+
 # elaboration check, $(call ...,file list,top)
 ELAB_CMD = $(GATESYN) lint --top $(2) --rules chip --no-latches --portable -f $(1)
 
