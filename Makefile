@@ -9,7 +9,7 @@ export SIM SIM_COMPILE SIM_RUN PYTHON
 
 .PHONY: lint elab synth cases test mutants coverage formal pnr eqcheck gatesim gatesim-routed clean
 
-lint: $(addprefix lint-,$(BUILDS) reduced)
+lint: $(addprefix lint-,$(BUILDS) reduced) $(addprefix lint-tb-,$(BUILDS))
 
 elab: $(addprefix elab-,$(BUILDS))
 
@@ -20,6 +20,18 @@ lint-%: rtl/chv_%.f
 	@mkdir -p build/lint
 	$(call VERILATOR_CMD,$<,$(TOP))
 	$(call SLANG_CMD,$<,$(TOP))
+
+# the RTL stands in for the netlist under the gate-level bench
+TB_BENCHES = dv/tb/tb_top.f:tb_top dv/tb/tb_gate.f:tb_top $(foreach list,$(wildcard dv/unit/*.f),$(list):$(basename $(notdir $(list))))
+
+lint-tb-%: rtl/chv_%.f
+	$(call check_tools,$(LINT_TOOLS))
+	@mkdir -p build/lint
+	@set -e; for bench in $(TB_BENCHES); do \
+	  list=$${bench%:*}; top=$${bench#*:}; echo "lint $$list on build $*"; \
+	  $(call TB_VERILATOR_CMD,$<,$$list,$$top,build/lint/$*_$$top); \
+	  $(call TB_SLANG_CMD,$<,$$list,$$top); \
+	done
 
 elab-%: rtl/chv_%.f
 	$(call check_tools,$(ELAB_TOOLS))
