@@ -54,6 +54,17 @@ marker ``start=random`` and plusargs. The simulations run in parallel, one
 per core, and the run ends with the line ``N passed, N failed``. Expected
 failures are named in ``dv/tests/known_issues.txt``.
 
+Every testbench, checker and proof harness sets ``default_nettype none``
+ahead of its first design element and returns it to ``wire`` at its end, so
+the setting does not carry into the RTL or the PDK's cell models when they are
+read later in the same compilation. The ``.svh`` files hold no directive and
+follow the file that includes them. ``make lint`` lints ``dv/tb/tb_top.f``,
+``dv/tb/tb_gate.f`` and every ``dv/unit/*.f`` behind the RTL list of each
+build, in Verilator with ``IMPLICIT`` made an error and in slang with
+``unused-implicit-net`` made an error. The RTL stands in for the netlist under
+the gate-level list. An implicit net therefore fails the lint even in a file
+that has lost its directive.
+
 The clock period in simulation is 16 ns. All timing checks are counted in
 clock cycles at the ports, so the period has no effect on the results.
 
