@@ -53,7 +53,7 @@ module chv_bt_decide #(
   localparam MAP_W = SLOTS * SLOT_W;
   localparam SPARE_0 = SNAPSHOTS;
   localparam SPARE_1 = SNAPSHOTS + 1;
-  localparam SAVES = 4;
+  localparam SAVES = 5;
   localparam SAVES_W = $clog2(SAVES + 1);
 
   reg  [  MIN_W-1:0] min_u_reg;

@@ -28,9 +28,9 @@ module chv_osc #(
     input wire [ LANES*`CHV_COUNT_W-1:0] os_offer_count,
 
     // candidate list
-    output reg                                list_valid,
-    output reg [                `CHV_K_W-1:0] list_count,
-    output reg [`CHV_K_MAX*$clog2(N_MAX)-1:0] list_var
+    output wire                                list_valid,
+    output wire [                `CHV_K_W-1:0] list_count,
+    output wire [`CHV_K_MAX*$clog2(N_MAX)-1:0] list_var
 );
 
   `include "chv_params.vh"
@@ -49,17 +49,21 @@ module chv_osc #(
   // keys differ between the lanes of one row, so the row stages leave out the index
   localparam ROW_COMPARE_W = WORD_W - VAR_W;
 
-  // keep at most two merge levels between row stage registers, because each
-  // level is a 21-bit compare followed by a wide one-hot select
-  localparam HALF = K_MAX / 2;
-  localparam HALF_LEVELS = $clog2(HALF);
-  localparam A_LEVELS = 2;
+  // one merge level per row stage, because a level is a 21-bit compare followed by a wide
+  // one-hot select
+  localparam SORT_LEVELS = $clog2(K_MAX);
   localparam ROW_LISTS = LANES / K_MAX;
+  localparam TREE_LEVELS = $clog2(ROW_LISTS);
+  localparam ROW_STAGES = SORT_LEVELS + TREE_LEVELS;
+
+  // A build with fewer lanes than 64 has a shorter tree. Its list is delayed by the missing
+  // stages, so that every build hands the list over with the same latency.
+  localparam FULL_ROW_STAGES = 6;
+  localparam LIST_STAGES = 1 + FULL_ROW_STAGES - ROW_STAGES;
 
   genvar lane;
   genvar level;
   genvar group;
-  genvar node;
 
   // lfsr
   reg  [LFSR_W-1:0] lfsr_reg;
@@ -97,27 +101,42 @@ module chv_osc #(
     end
   endgenerate
 
-  // stage a
-  reg                     a_valid_reg;
-  reg                     a_first_reg;
-  reg                     a_last_reg;
+  // row stage control, stage 0 holds the offers
+  reg     [ROW_STAGES:0] stage_valid_reg;
+  reg     [ROW_STAGES:0] stage_first_reg;
+  reg     [ROW_STAGES:0] stage_last_reg;
+  reg     [     K_W-1:0] stage_k_reg     [0:ROW_STAGES];
+
+  integer                stage;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid_reg <= {ROW_STAGES + 1{1'b0}};
+      stage_first_reg <= {ROW_STAGES + 1{1'b0}};
+      stage_last_reg  <= {ROW_STAGES + 1{1'b0}};
+    end else begin
+      stage_valid_reg <= {stage_valid_reg[ROW_STAGES-1:0], os_valid};
+      stage_first_reg <= {stage_first_reg[ROW_STAGES-1:0], os_valid & os_first_row};
+      stage_last_reg  <= {stage_last_reg[ROW_STAGES-1:0], os_valid & os_last_row};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (os_valid) begin
+      stage_k_reg[0] <= job_k;
+    end
+    for (stage = 1; stage <= ROW_STAGES; stage = stage + 1) begin
+      if (stage_valid_reg[stage-1]) begin
+        stage_k_reg[stage] <= stage_k_reg[stage-1];
+      end
+    end
+  end
+
+  // stage 0
   reg [        LANES-1:0] a_offer_reg;
   reg [  LANES*VAR_W-1:0] a_var_reg;
   reg [LANES*COUNT_W-1:0] a_count_reg;
   reg [       LFSR_W-1:0] a_lfsr_reg;
-  reg [          K_W-1:0] a_k_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      a_valid_reg <= 1'b0;
-      a_first_reg <= 1'b0;
-      a_last_reg  <= 1'b0;
-    end else begin
-      a_valid_reg <= os_valid;
-      a_first_reg <= os_valid & os_first_row;
-      a_last_reg  <= os_valid & os_last_row;
-    end
-  end
 
   always @(posedge clk) begin
     if (os_valid) begin
@@ -125,18 +144,17 @@ module chv_osc #(
       a_var_reg   <= os_offer_var;
       a_count_reg <= os_offer_count;
       a_lfsr_reg  <= lfsr_reg;
-      a_k_reg     <= job_k;
     end
   end
 
   // sort words
-  wire [LANES*WORD_W-1:0] a_sorted[0:A_LEVELS];
+  wire [LANES*WORD_W-1:0] runs[0:SORT_LEVELS];
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_word
       localparam [LFSR_W-1:0] LANE_KEY = lane * LANE_KEY_STEP;
 
-      assign a_sorted[0][lane*WORD_W+:WORD_W] = {WORD_W{a_offer_reg[lane]}} & {
+      assign runs[0][lane*WORD_W+:WORD_W] = {WORD_W{a_offer_reg[lane]}} & {
         1'b1,
         a_count_reg[lane*COUNT_W+:COUNT_W],
         a_lfsr_reg ^ LANE_KEY,
@@ -145,10 +163,13 @@ module chv_osc #(
     end
   endgenerate
 
-  // runs of 2 and 4
+  // runs of 2 up to lists of K_MAX, stages 1 to SORT_LEVELS
   generate
-    for (level = 0; level < A_LEVELS; level = level + 1) begin : g_a_level
+    for (level = 0; level < SORT_LEVELS; level = level + 1) begin : g_sort
       localparam RUN = 1 << level;
+
+      wire [LANES*WORD_W-1:0] merged;
+      reg  [LANES*WORD_W-1:0] runs_reg;
 
       for (group = 0; group < LANES / (2 * RUN); group = group + 1) begin : g_run
         chv_osc_merge #(
@@ -158,119 +179,36 @@ module chv_osc #(
             .RIGHT    (RUN),
             .KEEP     (2 * RUN)
         ) u_merge (
-            .left  (a_sorted[level][(2*group)*RUN*WORD_W+:RUN*WORD_W]),
-            .right (a_sorted[level][(2*group+1)*RUN*WORD_W+:RUN*WORD_W]),
-            .merged(a_sorted[level+1][group*2*RUN*WORD_W+:2*RUN*WORD_W])
+            .left  (runs[level][(2*group)*RUN*WORD_W+:RUN*WORD_W]),
+            .right (runs[level][(2*group+1)*RUN*WORD_W+:RUN*WORD_W]),
+            .merged(merged[group*2*RUN*WORD_W+:2*RUN*WORD_W])
         );
       end
-    end
-  endgenerate
 
-  // stage b
-  reg                    b_valid_reg;
-  reg                    b_first_reg;
-  reg                    b_last_reg;
-  reg [LANES*WORD_W-1:0] b_runs_reg;
-  reg [         K_W-1:0] b_k_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      b_valid_reg <= 1'b0;
-      b_first_reg <= 1'b0;
-      b_last_reg  <= 1'b0;
-    end else begin
-      b_valid_reg <= a_valid_reg;
-      b_first_reg <= a_first_reg;
-      b_last_reg  <= a_last_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (a_valid_reg) begin
-      b_runs_reg <= a_sorted[A_LEVELS];
-      b_k_reg    <= a_k_reg;
-    end
-  end
-
-  // runs of 8
-  wire [LANES*WORD_W-1:0] b_sorted[A_LEVELS:HALF_LEVELS];
-
-  assign b_sorted[A_LEVELS] = b_runs_reg;
-
-  generate
-    for (level = A_LEVELS; level < HALF_LEVELS; level = level + 1) begin : g_b_level
-      localparam RUN = 1 << level;
-
-      for (group = 0; group < LANES / (2 * RUN); group = group + 1) begin : g_run
-        chv_osc_merge #(
-            .WORD_W   (WORD_W),
-            .COMPARE_W(ROW_COMPARE_W),
-            .LEFT     (RUN),
-            .RIGHT    (RUN),
-            .KEEP     (2 * RUN)
-        ) u_merge (
-            .left  (b_sorted[level][(2*group)*RUN*WORD_W+:RUN*WORD_W]),
-            .right (b_sorted[level][(2*group+1)*RUN*WORD_W+:RUN*WORD_W]),
-            .merged(b_sorted[level+1][group*2*RUN*WORD_W+:2*RUN*WORD_W])
-        );
+      always @(posedge clk) begin
+        if (stage_valid_reg[level]) begin
+          runs_reg <= merged;
+        end
       end
+
+      assign runs[level+1] = runs_reg;
     end
   endgenerate
 
-  // lists of K_MAX
-  wire [LANES*WORD_W-1:0] b_lists;
+  // row list, a tree with the root at node 1 and one stage per depth
+  wire [K_MAX*WORD_W-1:0] node[1:2*ROW_LISTS-1];
 
   generate
-    for (group = 0; group < ROW_LISTS; group = group + 1) begin : g_b_list
-      chv_osc_merge #(
-          .WORD_W   (WORD_W),
-          .COMPARE_W(ROW_COMPARE_W),
-          .LEFT     (HALF),
-          .RIGHT    (HALF),
-          .KEEP     (K_MAX)
-      ) u_merge (
-          .left  (b_sorted[HALF_LEVELS][(2*group)*HALF*WORD_W+:HALF*WORD_W]),
-          .right (b_sorted[HALF_LEVELS][(2*group+1)*HALF*WORD_W+:HALF*WORD_W]),
-          .merged(b_lists[group*K_MAX*WORD_W+:K_MAX*WORD_W])
-      );
-    end
-  endgenerate
-
-  // stage c
-  reg                    c_valid_reg;
-  reg                    c_first_reg;
-  reg                    c_last_reg;
-  reg [LANES*WORD_W-1:0] c_lists_reg;
-  reg [         K_W-1:0] c_k_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      c_valid_reg <= 1'b0;
-      c_first_reg <= 1'b0;
-      c_last_reg  <= 1'b0;
-    end else begin
-      c_valid_reg <= b_valid_reg;
-      c_first_reg <= b_first_reg;
-      c_last_reg  <= b_last_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (b_valid_reg) begin
-      c_lists_reg <= b_lists;
-      c_k_reg     <= b_k_reg;
-    end
-  end
-
-  // row list, a tree with the root at node 1
-  wire [K_MAX*WORD_W-1:0] c_node[1:2*ROW_LISTS-1];
-
-  generate
-    for (group = 0; group < ROW_LISTS; group = group + 1) begin : g_c_leaf
-      assign c_node[ROW_LISTS+group] = c_lists_reg[group*K_MAX*WORD_W+:K_MAX*WORD_W];
+    for (group = 0; group < ROW_LISTS; group = group + 1) begin : g_leaf
+      assign node[ROW_LISTS+group] = runs[SORT_LEVELS][group*K_MAX*WORD_W+:K_MAX*WORD_W];
     end
 
-    for (node = 1; node < ROW_LISTS; node = node + 1) begin : g_c_node
+    for (group = 1; group < ROW_LISTS; group = group + 1) begin : g_node
+      localparam STAGE = ROW_STAGES - ($clog2(group + 1) - 1);
+
+      wire [K_MAX*WORD_W-1:0] merged;
+      reg  [K_MAX*WORD_W-1:0] list_reg;
+
       chv_osc_merge #(
           .WORD_W   (WORD_W),
           .COMPARE_W(ROW_COMPARE_W),
@@ -278,45 +216,36 @@ module chv_osc #(
           .RIGHT    (K_MAX),
           .KEEP     (K_MAX)
       ) u_merge (
-          .left  (c_node[2*node]),
-          .right (c_node[2*node+1]),
-          .merged(c_node[node])
+          .left  (node[2*group]),
+          .right (node[2*group+1]),
+          .merged(merged)
       );
+
+      always @(posedge clk) begin
+        if (stage_valid_reg[STAGE-1]) begin
+          list_reg <= merged;
+        end
+      end
+
+      assign node[group] = list_reg;
     end
   endgenerate
 
-  // stage d
-  reg                    d_valid_reg;
-  reg                    d_first_reg;
-  reg                    d_last_reg;
-  reg [K_MAX*WORD_W-1:0] d_row_reg;
-  reg [         K_W-1:0] d_k_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      d_valid_reg <= 1'b0;
-      d_first_reg <= 1'b0;
-      d_last_reg  <= 1'b0;
-    end else begin
-      d_valid_reg <= c_valid_reg;
-      d_first_reg <= c_first_reg;
-      d_last_reg  <= c_last_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (c_valid_reg) begin
-      d_row_reg <= c_node[1];
-      d_k_reg   <= c_k_reg;
-    end
-  end
-
   // running list
+  wire                    row_valid;
+  wire                    row_first;
+  wire                    row_last;
+  wire [K_MAX*WORD_W-1:0] row_list;
   reg  [K_MAX*WORD_W-1:0] best_reg;
   wire [K_MAX*WORD_W-1:0] best_base;
   wire [K_MAX*WORD_W-1:0] best_next;
 
-  assign best_base = d_first_reg ? {K_MAX * WORD_W{1'b0}} : best_reg;
+  assign row_valid = stage_valid_reg[ROW_STAGES];
+  assign row_first = stage_first_reg[ROW_STAGES];
+  assign row_last  = stage_last_reg[ROW_STAGES];
+  assign row_list  = node[1];
+
+  assign best_base = row_first ? {K_MAX * WORD_W{1'b0}} : best_reg;
 
   chv_osc_merge #(
       .WORD_W   (WORD_W),
@@ -326,12 +255,12 @@ module chv_osc #(
       .KEEP     (K_MAX)
   ) u_best_merge (
       .left  (best_base),
-      .right (d_row_reg),
+      .right (row_list),
       .merged(best_next)
   );
 
   always @(posedge clk) begin
-    if (d_valid_reg) begin
+    if (row_valid) begin
       best_reg <= best_next;
     end
   end
@@ -344,13 +273,13 @@ module chv_osc #(
     if (!rst_n) begin
       final_reg <= 1'b0;
     end else begin
-      final_reg <= d_valid_reg & d_last_reg;
+      final_reg <= row_valid & row_last;
     end
   end
 
   always @(posedge clk) begin
-    if (d_valid_reg & d_last_reg) begin
-      final_k_reg <= d_k_reg;
+    if (row_valid & row_last) begin
+      final_k_reg <= stage_k_reg[ROW_STAGES];
     end
   end
 
@@ -370,19 +299,35 @@ module chv_osc #(
     end
   end
 
-  // list_valid six cycles after the last row's offer stage
+  // list handover, nine cycles after the last row's offer stage in every build
+  reg [            LIST_STAGES-1:0] list_valid_reg;
+  reg [        LIST_STAGES*K_W-1:0] list_count_reg;
+  reg [LIST_STAGES*K_MAX*VAR_W-1:0] list_var_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      list_valid <= 1'b0;
-      list_count <= {K_W{1'b0}};
-      list_var   <= {K_MAX * VAR_W{1'b0}};
+      list_valid_reg <= {LIST_STAGES{1'b0}};
+      list_count_reg <= {LIST_STAGES * K_W{1'b0}};
+      list_var_reg   <= {LIST_STAGES * K_MAX * VAR_W{1'b0}};
     end else begin
-      list_valid <= final_reg;
+      list_valid_reg[0] <= final_reg;
       if (final_reg) begin
-        list_count <= list_count_next;
-        list_var   <= list_var_next;
+        list_count_reg[0+:K_W]       <= list_count_next;
+        list_var_reg[0+:K_MAX*VAR_W] <= list_var_next;
+      end
+      for (stage = 1; stage < LIST_STAGES; stage = stage + 1) begin
+        list_valid_reg[stage] <= list_valid_reg[stage-1];
+        if (list_valid_reg[stage-1]) begin
+          list_count_reg[stage*K_W+:K_W] <= list_count_reg[(stage-1)*K_W+:K_W];
+          list_var_reg[stage*K_MAX*VAR_W+:K_MAX*VAR_W] <=
+              list_var_reg[(stage-1)*K_MAX*VAR_W+:K_MAX*VAR_W];
+        end
       end
     end
   end
+
+  assign list_valid = list_valid_reg[LIST_STAGES-1];
+  assign list_count = list_count_reg[(LIST_STAGES-1)*K_W+:K_W];
+  assign list_var   = list_var_reg[(LIST_STAGES-1)*K_MAX*VAR_W+:K_MAX*VAR_W];
 
 endmodule

@@ -44,7 +44,7 @@ module chv_osc_sva #(
     reset_settled  <= reset_released && rst_n;
   end
 
-  localparam int LATENCY = 6;
+  localparam int LATENCY = 9;
   localparam int RUN = 4;
 
   default clocking cb @(posedge clk);
@@ -189,12 +189,12 @@ bind chv_osc chv_osc_sva #(
     .list_var    (list_var),
     .lfsr        (lfsr_reg),
     .a_offer     (a_offer_reg),
-    .runs_load   (a_valid_reg),
-    .runs        (b_runs_reg),
-    .lists_load  (b_valid_reg),
-    .lists       (c_lists_reg),
-    .row_load    (c_valid_reg),
-    .row_list    (d_row_reg),
-    .best_load   (d_valid_reg),
+    .runs_load   (stage_valid_reg[1]),
+    .runs        (runs[2]),
+    .lists_load  (stage_valid_reg[SORT_LEVELS-1]),
+    .lists       (runs[SORT_LEVELS]),
+    .row_load    (stage_valid_reg[ROW_STAGES-1]),
+    .row_list    (row_list),
+    .best_load   (row_valid),
     .best_list   (best_reg)
 );

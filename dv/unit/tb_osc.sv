@@ -15,7 +15,7 @@ module tb_osc;
   localparam int HIST = `CHV_HIST;
 
   // cycles from the last row in the offer stage to list_valid
-  localparam int LIST_LATENCY = 6;
+  localparam int LIST_LATENCY = 9;
 
   typedef struct {
     int var_index;
