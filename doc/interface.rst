@@ -442,7 +442,7 @@ after its job has finished never touches the next job.
   aborted, no correction and best U zero. An abort that arrives after a pass has ended
   and before the first row of the next trial is issued ends the job before
   that trial starts, and the trial is not counted. The cut-off is the
-  trial's launch cycle, which comes 10 + p cycles after the pass summary
+  trial's launch cycle, which comes 13 + p cycles after the pass summary
   (p levels popped, see `Cycle bound`_) and one cycle before the first row
   is issued. A write performed in the launch cycle or earlier ends the job
   there. A write performed in the cycle the first row is issued or later
@@ -688,8 +688,8 @@ build's ``SNAPSHOTS`` (4 large, 2 small), T the number of trials the job
 started and ``ceil`` rounding up. The iteration cycle count and the restore
 and fixed term are::
 
-   IC = 2 * W + 22 + S
-   RC = ceil(N / LANES) + T * IC + (W + 22 + S) + 1 + ceil(N / 64) + 4
+   IC = 2 * W + 25 + S
+   RC = ceil(N / LANES) + T * IC + (W + 25 + S) + 1 + ceil(N / 64) + 4
 
 Every job completes within ``(maximum iterations + budget * trial iterations)
 * IC + RC`` cycles, counted from the latest of the cycle its submit write is
@@ -723,10 +723,10 @@ initialization                 ceil(N/LANES)   one bank row a cycle, then the
 sweep                          at most 2W + 1  issue of its first row to the
                                                issue of the next sweep's first
                                                row
-restore window                 W + 23 + e + p  from the issue of a phase's last
+restore window                 W + 26 + e + p  from the issue of a phase's last
                                                row to the issue of the next
                                                trial's first row
-final pass and decision        W + 20 + e + p  from the issue of the last phase's
+final pass and decision        W + 23 + e + p  from the issue of the last phase's
                                                last row to the end of the job
                                                (W + 12 + e without the search)
 result                         ceil(N/64) + 3  end of the job to the last beat
@@ -735,18 +735,18 @@ result                         ceil(N/64) + 3  end of the job to the last beat
 Here e is the extra drain of the phase's last sweep and p the number of
 levels popped before the next candidate or the end of the search, at most
 S - 1. The restore window holds the drain (6 + e), the parity-only pass (W
-rows and 6 cycles to its summary), the wait for the pass's candidate list (6
+rows and 6 cycles to its summary), the wait for the pass's candidate list (9
 cycles) and its save (1), the pops and the ready candidate (p + 1), the
 candidate's prior read and launch (2) and the issue of the first row (1).
 
 The bound charges IC for each sweep and for each restore window, and adds
 the other steps of the table. The last sweep of a phase reaches the issue of
 its last row within 2W of its 2W + 1 issue cycles, so the restore window is
-charged only for the W + 22 + e + p cycles strictly between the two issues.
-That is at most W + 24 + S, which is at most IC for every W of at least two.
-For W = 1, e is at most 2 and the window is at most 24 + S, which equals IC.
-For W = 2 the window is at most 26 + S, which also equals IC. The final pass
-and decision is at most W + 22 + S, which is the term in RC.
+charged only for the W + 25 + e + p cycles strictly between the two issues.
+That is at most W + 27 + S, which is at most IC for every W of at least two.
+For W = 1, e is at most 2 and the window is at most 27 + S, which equals IC.
+For W = 2 the window is at most 29 + S, which also equals IC. The final pass
+and decision is at most W + 25 + S, which is the term in RC.
 
 Performance counters
 --------------------

@@ -463,7 +463,7 @@ writes land before the next row reaches OS, so OS needs no bypass.
 
 ``chv_osc`` receives the offers of every row in OS (``os_offer``,
 ``os_offer_var``, ``os_offer_count`` from ``chv_vnu``; valid, parity,
-first-row and last-row flags from ``chv_bt``) and pulses ``list_valid`` six
+first-row and last-row flags from ``chv_bt``) and pulses ``list_valid`` nine
 cycles after the last row of a sweep or pass is in OS, with the ranked list
 of that sweep or pass. The LFSR steps after every sweep row and holds during
 a pass, whose offers all take the value it holds. The list made during
@@ -481,24 +481,28 @@ candidates forced on the current path and are stable during a sweep and its
 pass.
 
 Offers of forced variables are dropped in OS. A row's offers are then sorted
-in three pipelined stages, each with at most two merge levels (a merge level
-compares 21-bit ranks and selects one-hot).
+in pipelined stages with one merge level each (a merge level compares 21-bit
+ranks and selects one-hot), so the sort takes a new row every cycle.
 
 =====  ==================================================================
 Stage  Work
 =====  ==================================================================
-A      ranks formed from the offers kept in OS, sorted runs of 2 and 4
-B      sorted runs of 8 lanes, then lists of 16
-C      merge tree of the lists to the row list (two levels with 64 lanes,
-       none with 16)
-D      row list merged into the running list (the only loop, one cycle)
-E      list of the first ``job_k`` entries formed from the running list
+0      ranks formed from the offers kept in OS, sorted runs of 2
+1      sorted runs of 4
+2      sorted runs of 8
+3      lists of 16
+4, 5   merge tree of the lists to the row list, one level a stage
+6      row list merged into the running list (the only loop, one cycle)
+7      list of the first ``job_k`` entries formed from the running list
 =====  ==================================================================
 
-The list registers load at the end of E. Sweeps of one row are still at
-least two cycles apart, because the row reads the variables that the same
-row of the previous sweep writes and stalls one cycle in RD behind it. At
-most four list saves are therefore pending in ``chv_bt_decide``.
+The list registers load at the end of stage 7. With 16 lanes there is one
+list of 16 per row, so stages 4 and 5 are left out and the list passes two
+more registers after it is formed. The list latency is therefore the same in
+every build. Sweeps of one row are still at least two cycles apart, because
+the row reads the variables that the same row of the previous sweep writes
+and stalls one cycle in RD behind it. At most five list saves are therefore
+pending in ``chv_bt_decide``.
 
 Search controller
 ~~~~~~~~~~~~~~~~~
