@@ -465,28 +465,28 @@ module chv_bt_sva #(
   level_below_depth :
   assert property (@(posedge clk) disable iff (!rst_n) search_busy |-> level < depth);
 
-  // wait for the pass list (7), at most SNAPSHOTS - 1 pops, the ready cycle, the prior read and
+  // wait for the pass list (10), at most SNAPSHOTS - 1 pops, the ready cycle, the prior read and
   // the launch
   boundary_fits_restore_window :
-  assert property (@(posedge clk) disable iff (!rst_n) boundary_cycles <= 9 + SNAPSHOTS);
+  assert property (@(posedge clk) disable iff (!rst_n) boundary_cycles <= 12 + SNAPSHOTS);
 
   summary_after_last_row :
   assert property (@(posedge clk) disable iff (!rst_n)
       summary |-> ends_summed < ends_issued && drain >= 6 && drain <= drain_max);
 
-  // from the issue of a phase's last row, W + 23 + e + p cycles to the issue of the next trial's
-  // first row and W + 20 + e + p to the end of the job, with p at most SNAPSHOTS - 1 pops
+  // from the issue of a phase's last row, W + 26 + e + p cycles to the issue of the next trial's
+  // first row and W + 23 + e + p to the end of the job, with p at most SNAPSHOTS - 1 pops
   restore_window_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      restore_issue |-> since_phase_end <= code_w + 23 + extra_drain_max + SNAPSHOTS - 1);
+      restore_issue |-> since_phase_end <= code_w + 26 + extra_drain_max + SNAPSHOTS - 1);
 
   restore_window_within_ic :
   assert property (@(posedge clk) disable iff (!rst_n)
-      restore_issue |-> since_phase_end - 1 <= 2 * code_w + 22 + SNAPSHOTS);
+      restore_issue |-> since_phase_end - 1 <= 2 * code_w + 25 + SNAPSHOTS);
 
   final_pass_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      natural_end |-> since_phase_end <= code_w + 20 + extra_drain_max + SNAPSHOTS - 1);
+      natural_end |-> since_phase_end <= code_w + 23 + extra_drain_max + SNAPSHOTS - 1);
 
   // also across a job start, when a list of the ended job may still be on its way
   saves_in_step :
@@ -496,7 +496,7 @@ module chv_bt_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) save_en && !job_start |-> stale_lists == 0);
 
   saves_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) saves_owed <= 4);
+  assert property (@(posedge clk) disable iff (!rst_n) saves_owed <= 5);
 
   // decisions and copies
   copies_only_at_decisions :

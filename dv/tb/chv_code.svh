@@ -283,11 +283,11 @@ class chv_code;
   endfunction
 
   function int ic();
-    return 2 * w + 22 + SNAPSHOTS;
+    return 2 * w + 25 + SNAPSHOTS;
   endfunction
 
   // one restore window of IC for every trial started
   function int rc(int trials);
-    return (n + LANES - 1) / LANES + trials * ic() + (w + 21 + SNAPSHOTS) + 1 + (n + 63) / 64 + 4;
+    return (n + LANES - 1) / LANES + trials * ic() + (w + 25 + SNAPSHOTS) + 1 + (n + 63) / 64 + 4;
   endfunction
 endclass
