@@ -684,6 +684,7 @@ module chv_regs_q #(
   end
 
   // counters, a clear wins over a count in the same cycle
+  // the refusal select comes after the increment, because the submit checks reach it late
   always @(posedge clk) begin
     if (!rst_n || wr_cnt_clear) begin
       cnt_jobs_reg <= {CNT_W{1'b0}};
@@ -697,7 +698,7 @@ module chv_regs_q #(
       cnt_jobs_reg <= cnt_jobs_reg + {{(CNT_W - 1) {1'b0}}, irq_set[`CHV_IRQ_DONE]};
       cnt_failed_reg <= cnt_failed_reg + {{(CNT_W - 1) {1'b0}}, irq_set[`CHV_IRQ_ERROR]};
       cnt_stray_reg <= cnt_stray_reg + {{(CNT_W - 1) {1'b0}}, stray_pulse};
-      cnt_refused_reg <= cnt_refused_reg + {{(CNT_W - 1) {1'b0}}, irq_set[`CHV_IRQ_REFUSED]};
+      cnt_refused_reg <= irq_set[`CHV_IRQ_REFUSED] ? cnt_refused_reg + 1'b1 : cnt_refused_reg;
       if (perf_sweep) begin
         perf_sweeps_reg <= perf_sweeps_reg + 1'b1;
         perf_cycles_reg <= perf_cycles_reg + {{(CNT_W - PERF_CYCLES_W) {1'b0}}, perf_cycles};
