@@ -125,7 +125,6 @@ module chv_cnu #(
   endfunction
 
   genvar lane;
-  genvar desc;
   genvar rival;
   integer                     i;
   integer                     d;
@@ -164,6 +163,8 @@ module chv_cnu #(
   reg     [          CPW-1:0] sc_desc_synd_reg;
   reg     [     CS_ROW_W-1:0] sc_cs_old_reg;
   wire    [  LANES*MAG_W-1:0] sc_mag;
+  wire    [  LANES*MAG_W-1:0] sc_norm;
+  wire    [        MAG_W-1:0] sc_norm_none;
   wire    [ LANES*PAIR_W-1:0] sc_pair;
   wire    [       PAIR_W-1:0] sc_pair_none;
   wire    [        LANES-1:0] sc_lane_neg;
@@ -180,14 +181,13 @@ module chv_cnu #(
 
   // write-back stage
   reg     [CPW*CS_DESC_W-1:0] wb_desc_state_reg;
-  wire    [CPW*CS_DESC_W-1:0] wb_desc_state;
   reg     [        LANES-1:0] wb_lane_sign_reg;
   reg     [  LANES*MSG_W-1:0] wb_lane_r_reg;
   reg     [     CS_ROW_W-1:0] wb_cs_old_reg;
 
   assign state_rd_en   = is_valid & pipe_adv_front;
   assign state_wr_en   = wb_valid & pipe_adv_back & ~wb_parity;
-  assign state_wr_data = {wb_desc_state, wb_lane_sign_reg};
+  assign state_wr_data = {wb_desc_state_reg, wb_lane_sign_reg};
 
   chv_ram_2p #(
       .DEPTH (W_MAX),
@@ -335,9 +335,8 @@ module chv_cnu #(
           (q[Q_W-1:MAG_W] != 0);
       assign sc_lane_neg[lane] = q[Q_W-1];
       assign sc_mag[lane*MAG_W+:MAG_W] = over ? MAG_MAX : low;
-      assign sc_pair[lane*PAIR_W+:PAIR_W] = make_pair(
-          normalize(job_norm, sc_mag[lane*MAG_W+:MAG_W])
-      );
+      assign sc_norm[lane*MAG_W+:MAG_W] = normalize(job_norm, sc_mag[lane*MAG_W+:MAG_W]);
+      assign sc_pair[lane*PAIR_W+:PAIR_W] = make_pair(sc_norm[lane*MAG_W+:MAG_W]);
     end
   endgenerate
 
@@ -382,8 +381,10 @@ module chv_cnu #(
     end
   end
 
-  // check state from the first and second lane of each descriptor, whose lanes lie between
-  // lane d and lane 16d+15 because every valid check has a weight of 1 to 16
+  // The check state takes the normalized magnitudes of the first and second lane of each
+  // descriptor, which keeps the normalization off the same-row forward in the posterior loop. The
+  // lanes of descriptor d lie between lane d and lane 16d+15, because every check has a weight
+  // of 1 to 16.
   always @* begin
     sc_desc_state  = {(CPW * CS_DESC_W) {1'b0}};
     sc_desc_parity = {CPW{1'b0}};
@@ -392,16 +393,16 @@ module chv_cnu #(
         if (sc_lane_keep_reg[i] && (sc_lane_desc_reg[i*DESC_W+:DESC_W] == d[DESC_W-1:0])) begin
           if (sc_first[i]) begin
             sc_desc_state[d*CS_DESC_W+CS_MIN1_LSB+:MAG_W] =
-                sc_desc_state[d*CS_DESC_W+CS_MIN1_LSB+:MAG_W] | sc_mag[i*MAG_W+:MAG_W];
+                sc_desc_state[d*CS_DESC_W+CS_MIN1_LSB+:MAG_W] | sc_norm[i*MAG_W+:MAG_W];
             sc_desc_state[d*CS_DESC_W+CS_POS_LSB+:POS_W] =
                 sc_desc_state[d*CS_DESC_W+CS_POS_LSB+:POS_W] | sc_lane_pos_reg[i*POS_W+:POS_W];
           end
           if (sc_second[i]) begin
             sc_desc_state[d*CS_DESC_W+CS_MIN2_LSB+:MAG_W] =
-                sc_desc_state[d*CS_DESC_W+CS_MIN2_LSB+:MAG_W] | sc_mag[i*MAG_W+:MAG_W];
+                sc_desc_state[d*CS_DESC_W+CS_MIN2_LSB+:MAG_W] | sc_norm[i*MAG_W+:MAG_W];
           end
           if (sc_lane_single_reg[i]) begin
-            sc_desc_state[d*CS_DESC_W+CS_MIN2_LSB+:MAG_W] = MAG_MAX;
+            sc_desc_state[d*CS_DESC_W+CS_MIN2_LSB+:MAG_W] = sc_norm_none;
           end
           sc_desc_parity[d] = sc_desc_parity[d] ^ sc_lane_neg[i];
         end
@@ -412,7 +413,8 @@ module chv_cnu #(
   assign sc_desc_sign = sc_desc_synd_reg ^ sc_desc_parity;
 
   // a check of weight one leaves the largest magnitude to its lane
-  assign sc_pair_none = make_pair(normalize(job_norm, MAG_MAX));
+  assign sc_norm_none = normalize(job_norm, MAG_MAX);
+  assign sc_pair_none = make_pair(sc_norm_none);
 
   // r_new takes the first lane of the check, or the second for the first lane itself
   generate
@@ -459,20 +461,6 @@ module chv_cnu #(
       wb_cs_old_reg     <= sc_cs_old_reg;
     end
   end
-
-  // normalized check state, written and forwarded
-  generate
-    for (desc = 0; desc < CPW; desc = desc + 1) begin : g_wb_desc
-      wire [CS_DESC_W-1:0] state;
-
-      assign state = wb_desc_state_reg[desc*CS_DESC_W+:CS_DESC_W];
-      assign wb_desc_state[desc*CS_DESC_W+:CS_DESC_W] = {
-        normalize(job_norm, state[CS_MIN1_LSB+:MAG_W]),
-        normalize(job_norm, state[CS_MIN2_LSB+:MAG_W]),
-        state[CS_POS_LSB+:POS_W]
-      };
-    end
-  endgenerate
 
   assign wb_r_new  = wb_lane_r_reg;
   assign wb_cs_old = wb_cs_old_reg;
