@@ -20,9 +20,8 @@ Unit            Contents
 ``chv_code``    s_axi slave, edge-table memory, occurrence-flag memory, two
                 prior buffers, check pass, row read and decode (IS and DE)
 ``chv_cnu``     working check-state memory, R_old reconstruction (RD),
-                pairwise magnitude compares, R_new, new check state and
-                sign parities (SC), normalization of the check state and
-                its write (WB)
+                pairwise magnitude compares, R_new, new normalized check
+                state and sign parities (SC), check-state write (WB)
 ``chv_vnu``     banked per-variable state in flops (posterior, pending,
                 previous hard decision, unsatisfied touch, history), pending
                 stall and write-to-read bypass, Q and messages (RD), posterior
@@ -57,8 +56,8 @@ RD      read          ``chv_vnu`` checks pending bits, reads posteriors and
                       ``chv_cnu`` forms ``rd_r_old``
 SC      scan          ``chv_cnu`` compares the lanes of each check on
                       ``sc_q`` and forms R_new and the new check state
-WB      write back    ``chv_cnu`` drives ``wb_r_new``, normalizes the check
-                      state and writes it;
+WB      write back    ``chv_cnu`` drives ``wb_r_new`` and writes the check
+                      state;
                       ``chv_vnu`` writes ``sat8(Q + R_new)``, clears pending
                       bits, writes h(v) at last occurrences, finds late flips
 PA      parity        ``chv_synd`` computes fast and exact parities and adds
@@ -149,16 +148,24 @@ a lane that loses to exactly one is its second lane.
 
 R_new of a lane is the normalized magnitude of the check's first lane, or of
 its second lane for the first lane itself, or ``norm(31)`` in a check of
-weight one. Normalization is applied to every lane magnitude before the
-selection, which gives the same result because it never decreases. The sign
-of R_new is the lane's own sign, the sign parity of its check and the check's
-syndrome bit added modulo 2, and it selects the negated or the plain form of
-the magnitude. A lane of an invalid descriptor gets 0.
+weight one. Every lane magnitude is normalized in parallel with the compares,
+which run on the magnitudes before normalization, so the positions and ties
+are those of the specification. The sign of R_new is the lane's own sign, the
+sign parity of its check and the check's syndrome bit added modulo 2, and it
+selects the negated or the plain form of the magnitude. A lane of an invalid
+descriptor gets 0.
 
-The new check state takes min1, pos and min2 from the first and second lanes
-of each descriptor without normalization. The WB registers hold it, and
-``chv_cnu`` normalizes it on the way to the memory write and to the forward
-paths, so ``wb_cs_old`` and the stored row format are unchanged.
+The new check state takes pos from the first lane of each descriptor and
+min1n and min2n from the normalized magnitudes of its first and second lanes
+(``norm(31)`` as min2n in a check of weight one). The WB registers therefore
+hold the row in its stored form, and the memory write and the same-row
+forwards to DE and RD take it without further logic, which keeps the
+normalization out of the posterior loop. The selected lanes are those of the
+magnitudes before normalization, so min1n and min2n are norm(min1) and
+norm(min2) of the specification. Every factor of the table also never
+decreases, so a selection on normalized magnitudes would give the same
+values, which ``dv/py/test_norm_order.py`` checks for every code over all
+magnitudes of up to three lanes.
 
 Interface signals
 -----------------
