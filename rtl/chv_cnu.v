@@ -401,8 +401,11 @@ module chv_cnu #(
             sc_desc_state[d*CS_DESC_W+CS_MIN2_LSB+:MAG_W] =
                 sc_desc_state[d*CS_DESC_W+CS_MIN2_LSB+:MAG_W] | sc_norm[i*MAG_W+:MAG_W];
           end
+          // A check of weight one has no second lane, so norm(31) is ORed in. An assignment would
+          // chain a select through every lane of the descriptor.
           if (sc_lane_single_reg[i]) begin
-            sc_desc_state[d*CS_DESC_W+CS_MIN2_LSB+:MAG_W] = sc_norm_none;
+            sc_desc_state[d*CS_DESC_W+CS_MIN2_LSB+:MAG_W] =
+                sc_desc_state[d*CS_DESC_W+CS_MIN2_LSB+:MAG_W] | sc_norm_none;
           end
           sc_desc_parity[d] = sc_desc_parity[d] ^ sc_lane_neg[i];
         end
