@@ -167,35 +167,6 @@ decreases, so a selection on normalized magnitudes would give the same
 values, which ``dv/py/test_norm_order.py`` checks for every code over all
 magnitudes of up to three lanes.
 
-Write-back sum
-~~~~~~~~~~~~~~
-
-The posterior sum ends the loop in WB, ahead of the write crossbar, so
-``chv_vnu`` prepares it in SC instead of adding and saturating 10 bits in WB.
-Q is split into its low five bits and its high part H (Q shifted right by
-five, signed). For each carry c of -1, 0 and +1 the WB registers hold the
-low three bits of H + c and its saturation flags:
-
-===================  ===============  ==================================
-Register             Bits per lane    Content
-===================  ===============  ==================================
-``wb_q_low_reg``     5                low five bits of Q
-``wb_q_high_reg``    9                low three bits of H + c
-``wb_q_top_reg``     3                H + c > 3
-``wb_q_bottom_reg``  3                H + c < -4
-``wb_q_edge_reg``    3                H + c = -4
-===================  ===============  ==================================
-
-WB adds the low bits and R_new in seven bits. The two top bits of this sum
-are the carry, which selects one of the three sets, and its five low bits L
-are the low bits of the result. The new posterior is 127 if the top flag is
-set, -127 if the bottom flag is set or the edge flag is set with L zero, and
-otherwise the selected three bits followed by L. The edge case exists because
--128 fits in eight bits but must saturate to -127. The result equals
-``sat8(Q + R_new)`` for every 9-bit Q and every 6-bit R_new, which
-``dv/py/test_split_sum.py`` checks exhaustively. The split takes 23 register
-bits per lane where Q took 9.
-
 Interface signals
 -----------------
 

@@ -68,11 +68,6 @@ module chv_vnu #(
   localparam ROW_BITS = VAR_W - BANK_W;
   localparam FLAG_W = 3 + DESC_W;
   localparam OFFER_W = 1 + COUNT_W;
-  localparam LOW_W = MSG_W - 1;
-  localparam HIGH_W = POST_W - LOW_W;
-  localparam STEP_W = Q_W - LOW_W + 1;
-  localparam CARRIES = 3;
-  localparam CHOICE_W = CARRIES * HIGH_W;
 
   localparam signed [SUM_W-1:0] SUM_POST_MAX = `CHV_POST_MAX;
   localparam signed [SUM_W-1:0] SUM_POST_MIN = -`CHV_POST_MAX;
@@ -80,8 +75,6 @@ module chv_vnu #(
   localparam [PRIOR_W-1:0] PRIOR_LOW = {1'b1, {(PRIOR_W - 1) {1'b0}}};
   localparam [PRIOR_W-1:0] PRIOR_MIN = {1'b1, {(PRIOR_W - 2) {1'b0}}, 1'b1};
   localparam [LANES-1:0] LANE_ONE = {{(LANES - 1) {1'b0}}, 1'b1};
-  localparam signed [STEP_W-1:0] STEP_MAX = (1 << (HIGH_W - 1)) - 1;
-  localparam signed [STEP_W-1:0] STEP_MIN = -(1 << (HIGH_W - 1));
 
   input wire clk;
   input wire rst_n;
@@ -168,11 +161,7 @@ module chv_vnu #(
   reg  [    LANES*BROW_W-1:0] sc_bank_row_reg;
 
   // WB stage registers
-  reg  [     LANES*LOW_W-1:0] wb_q_low_reg;
-  reg  [  LANES*CHOICE_W-1:0] wb_q_high_reg;
-  reg  [   LANES*CARRIES-1:0] wb_q_top_reg;
-  reg  [   LANES*CARRIES-1:0] wb_q_bottom_reg;
-  reg  [   LANES*CARRIES-1:0] wb_q_edge_reg;
+  reg  [       LANES*Q_W-1:0] wb_q_reg;
   reg  [    LANES*POST_W-1:0] wb_post_old_reg;
   reg  [           LANES-1:0] wb_hd_old_reg;
   reg  [           LANES-1:0] wb_prev_hd_reg;
@@ -233,11 +222,6 @@ module chv_vnu #(
   // per-lane results
   wire [    LANES*POST_W-1:0] rd_post_base;
   wire [       LANES*Q_W-1:0] rd_q;
-  wire [     LANES*LOW_W-1:0] sc_q_low;
-  wire [  LANES*CHOICE_W-1:0] sc_q_high;
-  wire [   LANES*CARRIES-1:0] sc_q_top;
-  wire [   LANES*CARRIES-1:0] sc_q_bottom;
-  wire [   LANES*CARRIES-1:0] sc_q_edge;
   wire [           LANES-1:0] rd_hd_old;
   wire [           LANES-1:0] rd_prev_hd;
   wire [           LANES-1:0] wb_hd_new;
@@ -257,7 +241,6 @@ module chv_vnu #(
   genvar lane;
   genvar bank;
   genvar index;
-  genvar carry;
 
   // lane to bank decode
   generate
@@ -398,37 +381,9 @@ module chv_vnu #(
   // posterior loop
   assign sc_q = sc_q_reg;
 
-  // SC: Q split for the WB sum
-  // The high part of Q is stepped by each carry the low add can give (-1, 0 or +1) and
-  // checked against the saturation bounds here, so WB only adds the low bits to R_new and
-  // selects. A stepped high part of exactly STEP_MIN saturates only with zero low bits.
-  generate
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_sc_lane
-      wire signed [STEP_W-1:0] high;
-
-      assign high = $signed({sc_q_reg[lane*Q_W+Q_W-1], sc_q_reg[lane*Q_W+LOW_W+:Q_W-LOW_W]});
-      assign sc_q_low[lane*LOW_W+:LOW_W] = sc_q_reg[lane*Q_W+:LOW_W];
-
-      for (carry = 0; carry < CARRIES; carry = carry + 1) begin : g_carry
-        localparam signed [STEP_W-1:0] OFFSET = carry - 1;
-        wire signed [STEP_W-1:0] stepped;
-
-        assign stepped = high + OFFSET;
-        assign sc_q_high[(lane*CARRIES+carry)*HIGH_W+:HIGH_W] = stepped[HIGH_W-1:0];
-        assign sc_q_top[lane*CARRIES+carry] = stepped > STEP_MAX;
-        assign sc_q_bottom[lane*CARRIES+carry] = stepped < STEP_MIN;
-        assign sc_q_edge[lane*CARRIES+carry] = stepped == STEP_MIN;
-      end
-    end
-  endgenerate
-
   always @(posedge clk) begin
     if (wb_load) begin
-      wb_q_low_reg       <= sc_q_low;
-      wb_q_high_reg      <= sc_q_high;
-      wb_q_top_reg       <= sc_q_top;
-      wb_q_bottom_reg    <= sc_q_bottom;
-      wb_q_edge_reg      <= sc_q_edge;
+      wb_q_reg           <= sc_q_reg;
       wb_post_old_reg    <= sc_post_old_reg;
       wb_hd_old_reg      <= sc_hd_old_reg;
       wb_prev_hd_reg     <= sc_prev_hd_reg;
@@ -447,33 +402,16 @@ module chv_vnu #(
   // WB: new posterior, hard decision and late flip
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_wb_lane
-      wire [MSG_W-1:0] r_new;
-      wire [LOW_W+1:0] low_sum;
-      wire [LOW_W-1:0] low;
-      wire [CARRIES-1:0] pick;
-      wire [HIGH_W-1:0] high;
-      wire top;
-      wire bottom;
-      wire on_edge;
-      wire [POST_W-1:0] post;
+      wire        [   Q_W-1:0] q;
+      wire        [ MSG_W-1:0] r_new;
+      wire signed [ SUM_W-1:0] sum;
+      wire        [POST_W-1:0] post;
 
+      assign q = wb_q_reg[lane*Q_W+:Q_W];
       assign r_new = wb_r_new[lane*MSG_W+:MSG_W];
-      assign low_sum = {2'b00, wb_q_low_reg[lane*LOW_W+:LOW_W]} + {r_new[MSG_W-1], r_new};
-      assign low = low_sum[LOW_W-1:0];
-
-      // carry of -1, 0 or +1
-      assign pick[0] = low_sum[LOW_W+1];
-      assign pick[1] = ~low_sum[LOW_W+1] & ~low_sum[LOW_W];
-      assign pick[2] = ~low_sum[LOW_W+1] & low_sum[LOW_W];
-
-      assign high = low_sum[LOW_W+1] ? wb_q_high_reg[(lane*CARRIES)*HIGH_W+:HIGH_W] :
-          low_sum[LOW_W] ? wb_q_high_reg[(lane*CARRIES+2)*HIGH_W+:HIGH_W] :
-          wb_q_high_reg[(lane*CARRIES+1)*HIGH_W+:HIGH_W];
-      assign top = |(pick & wb_q_top_reg[lane*CARRIES+:CARRIES]);
-      assign bottom = |(pick & wb_q_bottom_reg[lane*CARRIES+:CARRIES]);
-      assign on_edge = |(pick & wb_q_edge_reg[lane*CARRIES+:CARRIES]);
-      assign post = top ? SUM_POST_MAX[POST_W-1:0] :
-          (bottom | (on_edge & ~|low)) ? SUM_POST_MIN[POST_W-1:0] : {high, low};
+      assign sum = $signed({q[Q_W-1], q}) + $signed({{(SUM_W - MSG_W) {r_new[MSG_W-1]}}, r_new});
+      assign post = (sum > SUM_POST_MAX) ? SUM_POST_MAX[POST_W-1:0] :
+          (sum < SUM_POST_MIN) ? SUM_POST_MIN[POST_W-1:0] : sum[POST_W-1:0];
 
       assign wb_hd_new[lane] = post[POST_W-1];
       assign wb_late[lane] = wb_lane_active_reg[lane] & ~wb_lane_first_reg[lane] &

@@ -3,7 +3,7 @@
 set timing_paths {
   {posterior_loop {u_cnu.wb_*} {} {u_vnu.sc_q_reg*}}
   {posterior_write {u_cnu.wb_*} {} {u_vnu.g_bank*}}
-  {q_from_wb {u_vnu.wb_q_*} {} {u_vnu.sc_q_reg*}}
+  {q_from_wb {u_vnu.wb_q_reg*} {} {u_vnu.sc_q_reg*}}
   {r_old {u_cnu.rd_cs_reg*} {} {u_vnu.sc_q_reg*}}
   {check_state_read {u_cnu.u_state_ram.*} {} {u_cnu.*}}
   {check_scan {u_vnu.sc_q_reg*} {} {u_cnu.wb_*}}
