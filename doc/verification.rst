@@ -548,6 +548,15 @@ Test                       Checks                                               
 ``abort_running``          aborts of search jobs in plain BP and in trials,     R7
                            header within ``2 * IC``, model stopped at the
                            reported sweep, counters
+``abort_launch``           one search job with trials for each cycle of a       V4
+                           range around the end of plain BP, aborted one
+                           cycle later each time, so that aborts meet every
+                           cycle from the pass summary to the first trial's
+                           first row. Aborts must end jobs both before and
+                           in the first trial
+``bound_constants``        ``CHV_IC_FIXED``, ``CHV_FINAL_FIXED`` and            V5
+                           ``CHV_RC_FIXED`` against the testbench's IC and RC
+                           for W of 1 to 3 and N of 1 and ``N_MAX``
 ``synd_missing``           three queued jobs with packet 1 lost, and with       S1
                            the ``TLAST`` of packet 1 lost so that it runs
                            into packet 2

@@ -124,6 +124,8 @@ class chv_directed_exact extends chv_directed_search;
       "exact_x4": tests.frozen_cases("x4", '{"pop"}, find);
       "exact_x5": tests.exact_random();
       "sweep_drain": tests.sweep_drain();
+      "bound_constants": tests.bound_constants();
+      "abort_launch": tests.abort_launch();
       default: chv_log::error($sformatf("unknown test %s", test));
     endcase
   endtask
@@ -625,6 +627,102 @@ class chv_directed_exact extends chv_directed_search;
     end
     chv_log::info($sformatf("sweep_drain: %0d jobs of two or more sweeps", long_jobs));
     if (long_jobs == 0) chv_log::error("no job on the chain table ran a second sweep");
+  endtask
+
+  // aborts stepped one cycle at a time from the end of plain BP across the launch of the first trial
+  task automatic abort_launch();
+    chv_code code;
+    chv_job job;
+    int prior[];
+    bit s[];
+    int plain_cycles;
+    int found = 0;
+    int before_trial = 0;
+    int in_trial = 0;
+    name = "abort_launch";
+
+    // a search job whose first trial starts
+    for (int attempt = 0; attempt < 5000 && found == 0; attempt++) begin
+      chv_code_gen gen = small_gen();
+      chv_prior_gen pgen = new();
+      chv_model model;
+      chv_result res;
+      bit e[];
+      code = gen.build();
+      code.prepare();
+      if (!pgen.randomize()) chv_log::error("prior randomize failed");
+      pgen.build(code.n, prior);
+      make_syndrome(code, 20, 1, e, s);
+      job = search_job(chv_code_gen::pick(1, SNAPSHOTS));
+      job.budget = chv_code_gen::pick(2, 6);
+      model = new(code);
+      res = model.decode(job, prior, s);
+      if (res.trials > 0) found = 1;
+    end
+    if (found == 0) begin
+      chv_log::error("no job with trials was found");
+      return;
+    end
+    env.knobs.quiet();
+
+    // plain BP alone places the pass summary
+    begin
+      chv_job plain = new();
+      chv_expect exp;
+      plain.max_iter = job.max_iter;
+      plain.norm = job.norm;
+      plain.window = job.window;
+      plain.seed = job.seed;
+      plain.tag = 8'h81;
+      setup(code, prior);
+      env.submit(plain, exp);
+      env.send_syndrome(exp, s);
+      env.drain();
+      plain_cycles = env.first_beat_cycle - exp.packet.last_cycle;
+    end
+    chv_log::info($sformatf("abort case: N %0d M %0d W %0d, %s, plain BP answers %0d cycles after the syndrome",
+                            code.n, code.m, code.w, job.describe(), plain_cycles));
+
+    for (int offset = plain_cycles - 8; offset < plain_cycles + 2 * SNAPSHOTS + 24; offset++) begin
+      chv_expect exp;
+      int unsigned performed;
+      bit [1:0] resp;
+      if (offset < 1) continue;
+      job.tag = 8'h82;
+      env.submit(job, exp);
+      env.send_syndrome(exp, s);
+      exp.abort_after = -1;
+      wait (exp.packet.finished);
+      repeat (offset) @(posedge env.ctl.clk);
+      env.axil.write(`CHV_REG_ABORT, {24'd0, job.tag}, resp, performed);
+      exp.abort_cycle = performed;
+      env.drain();
+      if (env.last_got.status == ST_ABORTED && env.last_got.trials == 0) before_trial++;
+      if (env.last_got.status == ST_ABORTED && env.last_got.trials == 1) in_trial++;
+    end
+    chv_log::info($sformatf("abort_launch: %0d aborts before the first trial, %0d in it", before_trial, in_trial));
+    if (before_trial == 0 || in_trial == 0) chv_log::error("the aborts did not cross the launch of the first trial");
+  endtask
+
+  // The fixed terms of the cycle bound in chv_defs.vh must follow the specification's IC and RC,
+  // which the testbench checks on every job.
+  task automatic bound_constants();
+    int sizes[2] = '{1, N_MAX};
+    name = "bound_constants";
+    for (int w = 1; w <= 3; w++) begin
+      chv_code one_row = new(1, 1, w);
+      if (one_row.ic() != 2 * w + `CHV_IC_FIXED)
+        chv_log::error($sformatf("W %0d: IC is %0d, CHV_IC_FIXED gives %0d", w, one_row.ic(), 2 * w + `CHV_IC_FIXED));
+
+      foreach (sizes[index]) begin
+        int n = sizes[index];
+        chv_code code = new(n, 1, w);
+        int rc_from_defines = (n + LANES - 1) / LANES + w + `CHV_FINAL_FIXED + 1 + (n + 63) / 64 +
+            `CHV_RC_FIXED;
+        if (code.rc(0) != rc_from_defines)
+          chv_log::error($sformatf("W %0d, N %0d: RC is %0d, the defines give %0d", w, n, code.rc(0), rc_from_defines));
+      end
+    end
   endtask
 
   function void cross_check(chv_job job, chv_expect exp);

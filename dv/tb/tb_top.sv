@@ -153,7 +153,8 @@ module tb_top;
       "worst_packing": tests.worst_packing();
       "reset_ports": tests.reset_ports();
       "register_map": tests.register_map();
-      "exact_x1", "exact_x2", "exact_x3", "exact_x4", "exact_x5", "sweep_drain":
+      "exact_x1", "exact_x2", "exact_x3", "exact_x4", "exact_x5", "sweep_drain",
+      "bound_constants", "abort_launch":
         chv_directed_exact::run(env, name);
       default: chv_log::error($sformatf("unknown test %s", name));
     endcase
