@@ -361,3 +361,121 @@ and the grouped compare on 400,000 pairs, and found no RTL defect.
      - Open. The normalized lane magnitudes of SC could build the state
        instead. Listed with the timing issues of ``syn/README.rst``.
      - ``make synth``
+
+Review of the release timing changes
+------------------------------------
+
+The one-level oscillation sort with its nine-cycle list and five-entry save
+queue, the check state normalized in SC and the late select of the refusal
+counter were reviewed after they were merged, by a reviewer who had no part in
+them. The cases below were worked by hand against ``interface.rst`` and
+``microarchitecture.rst``. The check-node unit of 0399c21 was run in lockstep
+with the new one under ``tb_cnu``, and a scratch monitor bound into ``chv_bt``
+timed every list, launch and restore window in 21 runs of the search and
+exact tests. The review found one stale pair of constants, one untested
+cut-off and no RTL defect.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 8 32 23
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - V1
+     - List content and order. Rows with every lane offering, rows with no
+       offer, one-row sweeps on consecutive cycles and a reset while lists
+       are in the sort were worked through the new stages. Each merge level
+       now loads its own register under the valid of the stage before it,
+       so a row keeps its own data through every level. The running list
+       restarts on the first-row flag and is read in the cycle after the
+       last row's merge, before the next row can overwrite it. A reset
+       clears every stage valid and every list stage, so no list of a sweep
+       before the reset comes out.
+     - none
+     - The merge network is unchanged and only registers were inserted.
+     - ``tb_osc`` (every list against a sort of all offers of the sweep,
+       including empty, short, full and equal-key lists, one-row sweeps one
+       cycle apart), ``search_reset_restore`` (resets stepped across the
+       pass list)
+   * - V2
+     - Save queue. On a one-row table the sweeps are two cycles apart, so
+       the summaries at s - 8, s - 6, s - 4, s - 2 and s all wait for their
+       lists at once, because the list of summary s arrives at s + 9. The
+       list of s - 8 is taken at s + 1, before the next summary at s + 2,
+       so a sixth entry never comes. A sixth would shift its mark out of the
+       five-bit queue and drop a kept list.
+     - none
+     - Five entries are reached and never exceeded, so four would not be
+       enough and five are.
+     - ``exact_x2`` and ``exact_x5`` (one-row tables, five saves pending in
+       the monitor run), ``search_random``, ``saves_bounded`` in
+       ``chv_bt_sva``
+   * - V3
+     - List latency and RC. From the issue of the last sweep's last row in
+       cycle c, the summary comes at c + 6 + e, the pass summary P at
+       c + W + 12 + e, the pass list at P + 9, the end of the wait for saves
+       at P + 10, the ready candidate at P + 11 + p, the launch at
+       P + 13 + p and the first row at c + W + 26 + e + p. The W + 25 + e + p
+       cycles strictly between the two issues are at most 27 + S for W = 1
+       (e at most 2) and 29 + S for W = 2, which equal IC. A search that
+       finds no candidate ends at P + 11 + p, which is within the final
+       pass term W + 25 + S of RC.
+     - none
+     - The specification, the bound checkers and the testbench's ``ic()``
+       and ``rc()`` agree with these cycles. In the monitor run every list
+       came exactly 9 cycles after its summary (6,114 lists) and every
+       restore window was exactly W + 26 + e + p (995 windows).
+     - cycle bound of every job and ``chv_restore_mon`` in ``exact_x2``,
+       ``exact_x5``, ``search_random`` and ``search_oscillator``,
+       ``restore_window_bound``, ``restore_window_within_ic`` and
+       ``final_pass_bound`` in ``chv_bt_sva``
+   * - V4
+     - Abort cut-off. A write performed at P + 13 + p meets the launch, so
+       the job ends and the trial is not counted. A write at P + 14 + p
+       reaches the trial, which ends at its first sweep boundary. No test
+       placed an abort in this window. ``exact_x3`` runs no search, and in
+       ``abort_running`` (both builds, seeds 1 and 2) no abort landed
+       between a pass summary and a launch.
+     - low
+     - ``abort_launch`` submits one search job for each cycle of a range
+       that covers the end of plain BP and the first launch, with the abort
+       one cycle later each time. In the small build the aborts met every
+       cycle from P + 1 to the launch at P + 13 and the first row's issue,
+       and every result matched the model.
+     - ``abort_launch``
+   * - V5
+     - ``CHV_IC_FIXED`` and ``CHV_FINAL_FIXED`` in ``rtl/chv_defs.vh`` still
+       give 22 + S (24 in the small build, 26 in the large build), the terms
+       from before the list latency grew by three cycles. With W = 1 in the
+       small build, a restore window with e = 2 and p = 1 has 29 cycles
+       between its issues, and 2W + ``CHV_IC_FIXED`` allows 26. No RTL or
+       testbench file reads the two defines.
+     - low
+     - Open. The defines must be 25 + S (27 small, 29 large). The review
+       changes no RTL, and ``bound_constants`` passes with those values.
+       Listed in ``dv/tests/known_issues.txt``.
+     - ``bound_constants``
+   * - V6
+     - Check state. The lanes of each check are still selected on the
+       magnitudes before normalization, so ties and positions are as
+       before, and min1n, min2n and the weight-one norm(31) are the same
+       function of the selected lane for every factor. ``job_norm`` loads
+       only at job start, after the rows of the previous job were dropped,
+       so SC sees the factor that WB saw before.
+     - none
+     - In lockstep under ``tb_cnu``, the old and new units gave identical
+       state writes, ``rd_r_old``, ``wb_r_new`` and ``wb_cs_old`` in 38,363
+       writes over five seeds of both builds and all four factors, with
+       weight-one checks and every forward case.
+     - ``tb_cnu``, ``test_norm_order.py``
+   * - V7
+     - Refusal counter. The select after the add gives the same count as
+       the add of the refusal bit, and the clear still wins. A refusal and a
+       ``CNT_CLEAR`` write cannot fall in one cycle, because both are
+       ``s_axil`` writes and the port takes one write at a time.
+     - none
+     - Same function as before.
+     - ``queue_full``, ``commit_rules``, ``register_map``
