@@ -451,12 +451,10 @@ cut-off and no RTL defect.
        give 22 + S (24 in the small build, 26 in the large build), the terms
        from before the list latency grew by three cycles. With W = 1 in the
        small build, a restore window with e = 2 and p = 1 has 29 cycles
-       between its issues, and 2W + ``CHV_IC_FIXED`` allows 26. No RTL or
-       testbench file reads the two defines.
+       between its issues, and 2W + ``CHV_IC_FIXED`` allows 26. No RTL file reads
+       the two defines.
      - low
-     - Open. The defines must be 25 + S (27 small, 29 large). The review
-       changes no RTL, and ``bound_constants`` passes with those values.
-       Listed in ``dv/tests/known_issues.txt``.
+     - Fixed. The defines are 25 + S (27 small, 29 large).
      - ``bound_constants``
    * - V6
      - Check state. The lanes of each check are still selected on the

@@ -151,11 +151,11 @@
 
 // fixed cycles of the cycle bound: IC = 2W + IC_FIXED, final pass and decision W + FINAL_FIXED
 `ifdef CHV_SMALL
-`define CHV_IC_FIXED 24
-`define CHV_FINAL_FIXED 24
+`define CHV_IC_FIXED 27
+`define CHV_FINAL_FIXED 27
 `else
-`define CHV_IC_FIXED 26
-`define CHV_FINAL_FIXED 26
+`define CHV_IC_FIXED 29
+`define CHV_FINAL_FIXED 29
 `endif
 `define CHV_RC_FIXED 4
 
