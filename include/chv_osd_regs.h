@@ -1,0 +1,181 @@
+#ifndef CHV_OSD_REGS_H
+#define CHV_OSD_REGS_H
+
+#include <stdint.h>
+
+/* register offsets on s_axil */
+#define CHV_OSD_REG_ID            0x000u
+#define CHV_OSD_REG_VERSION       0x004u
+#define CHV_OSD_REG_BUILD0        0x008u
+#define CHV_OSD_REG_BUILD1        0x00Cu
+#define CHV_OSD_REG_BUILD2        0x010u
+#define CHV_OSD_REG_TABLE_N       0x014u
+#define CHV_OSD_REG_TABLE_M       0x018u
+#define CHV_OSD_REG_TABLE_E       0x01Cu
+#define CHV_OSD_REG_CONTROL       0x020u
+#define CHV_OSD_REG_TABLE_STATUS  0x024u
+#define CHV_OSD_REG_TABLE_ERR_LOC 0x028u
+#define CHV_OSD_REG_SETTINGS      0x02Cu
+#define CHV_OSD_REG_STATUS        0x030u
+#define CHV_OSD_REG_IRQ_STATUS    0x034u
+#define CHV_OSD_REG_IRQ_ENABLE    0x038u
+#define CHV_OSD_REG_CNT_JOBS_IN   0x040u
+#define CHV_OSD_REG_CNT_JOBS_OUT  0x044u
+#define CHV_OSD_REG_CNT_DRAINED   0x048u
+#define CHV_OSD_REG_CNT_FAILED    0x04Cu
+#define CHV_OSD_REG_CNT_CLEAR     0x05Cu
+
+#define CHV_OSD_ID_VALUE      0x4348564Fu
+#define CHV_OSD_VERSION_VALUE 0x00010000u
+
+/* field access */
+#define CHV_OSD_GET(reg, field) (((reg) >> CHV_OSD_##field##_SHIFT) & CHV_OSD_##field##_MASK)
+#define CHV_OSD_SET(field, value) (((uint32_t)(value) & CHV_OSD_##field##_MASK) << CHV_OSD_##field##_SHIFT)
+
+/* VERSION */
+#define CHV_OSD_VERSION_MINOR_SHIFT 0
+#define CHV_OSD_VERSION_MINOR_MASK  0xFFFFu
+#define CHV_OSD_VERSION_MAJOR_SHIFT 16
+#define CHV_OSD_VERSION_MAJOR_MASK  0xFFFFu
+
+/* BUILD0 */
+#define CHV_OSD_BUILD0_N_MAX_SHIFT 0
+#define CHV_OSD_BUILD0_N_MAX_MASK  0xFFFFu
+#define CHV_OSD_BUILD0_M_MAX_SHIFT 16
+#define CHV_OSD_BUILD0_M_MAX_MASK  0xFFFFu
+
+/* BUILD1 */
+#define CHV_OSD_BUILD1_E_MAX_SHIFT          0
+#define CHV_OSD_BUILD1_E_MAX_MASK           0xFFFFu
+#define CHV_OSD_BUILD1_COL_WEIGHT_MAX_SHIFT 16
+#define CHV_OSD_BUILD1_COL_WEIGHT_MAX_MASK  0xFFu
+#define CHV_OSD_BUILD1_LAMBDA_MAX_SHIFT     24
+#define CHV_OSD_BUILD1_LAMBDA_MAX_MASK      0xFFu
+
+/* BUILD2 */
+#define CHV_OSD_BUILD2_C_MAX_SHIFT 0
+#define CHV_OSD_BUILD2_C_MAX_MASK  0xFFFFu
+#define CHV_OSD_BUILD2_R_MAX_SHIFT 16
+#define CHV_OSD_BUILD2_R_MAX_MASK  0xFFFFu
+
+/* TABLE_N, TABLE_M, TABLE_E */
+#define CHV_OSD_TABLE_N_SHIFT 0
+#define CHV_OSD_TABLE_N_MASK  0xFFFFu
+#define CHV_OSD_TABLE_M_SHIFT 0
+#define CHV_OSD_TABLE_M_MASK  0xFFFFu
+#define CHV_OSD_TABLE_E_SHIFT 0
+#define CHV_OSD_TABLE_E_MASK  0xFFFFu
+
+/* CONTROL bits, each write makes a request */
+#define CHV_OSD_CONTROL_COMMIT (1u << 0)
+#define CHV_OSD_CONTROL_ABORT  (1u << 1)
+
+/* TABLE_STATUS */
+#define CHV_OSD_TABLE_STATUS_STATE_SHIFT   0
+#define CHV_OSD_TABLE_STATUS_STATE_MASK    0x3u
+#define CHV_OSD_TABLE_STATUS_REFUSED_SHIFT 8
+#define CHV_OSD_TABLE_STATUS_REFUSED_MASK  0x1u
+#define CHV_OSD_TABLE_STATUS_ERR_SHIFT     16
+#define CHV_OSD_TABLE_STATUS_ERR_MASK      0xFFu
+
+/* TABLE_ERR_LOC */
+#define CHV_OSD_TABLE_ERR_LOC_COLUMN_SHIFT 0
+#define CHV_OSD_TABLE_ERR_LOC_COLUMN_MASK  0xFFFFu
+
+/* SETTINGS */
+#define CHV_OSD_SETTINGS_THRESHOLD_SHIFT 0
+#define CHV_OSD_SETTINGS_THRESHOLD_MASK  0x7Fu
+#define CHV_OSD_SETTINGS_COL_LIMIT_SHIFT 8
+#define CHV_OSD_SETTINGS_COL_LIMIT_MASK  0xFFu
+#define CHV_OSD_SETTINGS_LAMBDA_SHIFT    16
+#define CHV_OSD_SETTINGS_LAMBDA_MASK     0x1Fu
+
+/* STATUS */
+#define CHV_OSD_STATUS_BUFFERS_SHIFT     0
+#define CHV_OSD_STATUS_BUFFERS_MASK      0x3u
+#define CHV_OSD_STATUS_CORE_BUSY_SHIFT   2
+#define CHV_OSD_STATUS_CORE_BUSY_MASK    0x1u
+#define CHV_OSD_STATUS_RESULT_BUSY_SHIFT 3
+#define CHV_OSD_STATUS_RESULT_BUSY_MASK  0x1u
+#define CHV_OSD_STATUS_MAP_CLEAR_SHIFT   4
+#define CHV_OSD_STATUS_MAP_CLEAR_MASK    0x1u
+#define CHV_OSD_STATUS_ABORT_TOOK_SHIFT  8
+#define CHV_OSD_STATUS_ABORT_TOOK_MASK   0x1u
+
+/* IRQ_STATUS and IRQ_ENABLE bits */
+#define CHV_OSD_IRQ_DONE    (1u << 0)
+#define CHV_OSD_IRQ_COMMIT  (1u << 1)
+#define CHV_OSD_IRQ_ERROR   (1u << 2)
+#define CHV_OSD_IRQ_REFUSED (1u << 3)
+#define CHV_OSD_IRQ_ALL     0xFu
+
+/* reset values, large and small build */
+#define CHV_OSD_SETTINGS_RESET_LARGE 0x0000807Fu
+#define CHV_OSD_SETTINGS_RESET_SMALL 0x0000407Fu
+
+/* table state */
+#define CHV_OSD_TABLE_NONE      0u
+#define CHV_OSD_TABLE_CHECKING  1u
+#define CHV_OSD_TABLE_COMMITTED 2u
+#define CHV_OSD_TABLE_FAILED    3u
+
+/* job status */
+#define CHV_OSD_ST_SUCCESS    0u
+#define CHV_OSD_ST_UNCOVERED  1u
+#define CHV_OSD_ST_UNSOLVABLE 2u
+#define CHV_OSD_ST_INTERNAL   3u
+#define CHV_OSD_ST_ABORTED    4u
+#define CHV_OSD_ST_REJECTED   5u
+
+/* error codes */
+#define CHV_OSD_ERR_NONE          0x00u
+#define CHV_OSD_ERR_NOT_COMMITTED 0x01u
+#define CHV_OSD_ERR_SETTINGS      0x02u
+#define CHV_OSD_ERR_SHORT         0x03u
+#define CHV_OSD_ERR_LONG          0x04u
+#define CHV_OSD_ERR_N_RANGE       0x10u
+#define CHV_OSD_ERR_M_RANGE       0x11u
+#define CHV_OSD_ERR_E_RANGE       0x12u
+#define CHV_OSD_ERR_POINTER_ORDER 0x13u
+#define CHV_OSD_ERR_POINTER_END   0x14u
+#define CHV_OSD_ERR_WEIGHT        0x15u
+#define CHV_OSD_ERR_CHECK_RANGE   0x16u
+#define CHV_OSD_ERR_CHECK_REPEAT  0x17u
+
+/* s_axi byte map, 16-bit fields packed four to a 64-bit beat */
+#define CHV_OSD_AXI_PTR_BASE 0x00000u
+#define CHV_OSD_AXI_CHK_BASE 0x10000u
+#define CHV_OSD_AXI_PTR_ADDR(j) (CHV_OSD_AXI_PTR_BASE + 2u * (uint32_t)(j))
+#define CHV_OSD_AXI_CHK_ADDR(k) (CHV_OSD_AXI_CHK_BASE + 2u * (uint32_t)(k))
+
+/* result header, beat 0 */
+#define CHV_OSD_RES0_TAG_SHIFT    0
+#define CHV_OSD_RES0_TAG_MASK     0xFFull
+#define CHV_OSD_RES0_STATUS_SHIFT 8
+#define CHV_OSD_RES0_STATUS_MASK  0xFull
+#define CHV_OSD_RES0_CORR_SHIFT   12
+#define CHV_OSD_RES0_CORR_MASK    0x1ull
+#define CHV_OSD_RES0_ERR_SHIFT    16
+#define CHV_OSD_RES0_ERR_MASK     0xFFull
+#define CHV_OSD_RES0_CAND_SHIFT   24
+#define CHV_OSD_RES0_CAND_MASK    0xFFull
+#define CHV_OSD_RES0_COST_SHIFT   32
+#define CHV_OSD_RES0_COST_MASK    0xFFFFull
+#define CHV_OSD_RES0_COLS_SHIFT   48
+#define CHV_OSD_RES0_COLS_MASK    0xFFull
+#define CHV_OSD_RES0_RANK_SHIFT   56
+#define CHV_OSD_RES0_RANK_MASK    0xFFull
+
+/* result header, beat 1 */
+#define CHV_OSD_RES1_ROWS_SHIFT     0
+#define CHV_OSD_RES1_ROWS_MASK      0xFFFFull
+#define CHV_OSD_RES1_LIST_SHIFT     16
+#define CHV_OSD_RES1_LIST_MASK      0xFFull
+#define CHV_OSD_RES1_CANDS_SHIFT    24
+#define CHV_OSD_RES1_CANDS_MASK     0xFFull
+#define CHV_OSD_RES1_ELIGIBLE_SHIFT 32
+#define CHV_OSD_RES1_ELIGIBLE_MASK  0xFFFFull
+#define CHV_OSD_RES1_ORDER_SHIFT    48
+#define CHV_OSD_RES1_ORDER_MASK     0xFFull
+
+#endif
