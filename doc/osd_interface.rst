@@ -429,7 +429,8 @@ the other columns without a pivot, and for the pivot column k of row i::
    x_k = a_i + (sum over q in F of A[i][q])
 
 where A is the array after elimination. With x placed at the variables of
-the used columns and zero elsewhere, every candidate satisfies ``H x = r``. The candidates are numbered in this order:
+the used columns and zero elsewhere, every candidate satisfies ``H x = r``.
+The candidates are numbered in this order:
 
 * candidate 0, the empty set (OSD-0),
 * candidates 1 to L, the single columns ``{q_1}`` to ``{q_L}``,
@@ -441,8 +442,9 @@ when every used column has a pivot, only OSD-0 is evaluated.
 
 The cost of a candidate is the sum of ``rel`` of the variables of the used
 columns with ``x_k = 1``, which are the variables whose decision differs from
-h. It is at most ``C_MAX * 127 = 16256`` and is reported in 16 bits. The chosen candidate has the lowest cost,
-and among equal costs the lowest number.
+h. It is at most ``C_MAX * 127 = 16256`` and is reported in 16 bits. The
+chosen candidate has the lowest cost, and among equal costs the lowest
+number.
 
 Correction and final check
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -453,6 +455,9 @@ then adds the columns of the variables with ``x_k = 1`` to r and reports
 success only when every check is then satisfied. This tests the elimination
 and the candidates against the table. A job that fails it ends with status
 internal error, which is never expected and indicates a hardware fault.
+
+A job whose residual is zero ends with success and ``e = h`` whatever its
+list, because OSD-0 then has cost 0 and comes first.
 
 Results (m_axis)
 ----------------
@@ -563,7 +568,7 @@ build                     ``12`` plus ``2*w_j + W_j + 2`` for every visited
 elimination               ``2*C_u + 6``
 candidates                ``C_MAX + K + 16``
 final check               ``C_MAX + 16`` plus ``W_j + 2`` for every column in F
-result                    ``ceil(N/64) + 6``, or 6 without a correction
+result                    ``ceil(N/64) + 6``
 ========================  =====================================================
 
 B is the sum of the terms that the job's outcome reaches:
@@ -575,7 +580,8 @@ rejected                            8
 uncovered                           start, residual, selection, build, result
 unsolvable                          as uncovered, plus elimination
 success, internal error             every term
-aborted                             the last beat is sent by cycle ``P + 17``
+aborted                             ``P + 17 - T``, for an abort request
+                                    performed in cycle P
 ==================================  =============================================
 
 At the large build's limits, with 128 used columns of weight 16 at offsets
@@ -594,10 +600,12 @@ commit request in the cycle of a packet's first     refused, the job is in the
 beat, or of a result's last beat                    block in that cycle
 table write beat while a job is in the block or     beat not written,
 the check pass runs                                 ``SLVERR``
-table write beat in the perform cycle of a commit   the beat is written first
-request that is not refused                         and the pass reads it
-first beat of a packet while the check pass runs,   rejected, ``NOT_COMMITTED``
-or in the cycle it ends
+table write beat in the perform cycle of a commit   the beat is written first,
+request that is not refused                         the state becomes check pass
+                                                    running and the pass reads
+                                                    the beat
+first beat of a packet in a cycle in which the      rejected, ``NOT_COMMITTED``
+table state is check pass running
 ``SETTINGS`` write in the cycle of a packet's       the job keeps the earlier
 first beat                                          settings
 abort request in a job's take cycle                 takes effect
