@@ -82,9 +82,9 @@ aborted header within two cycles, well inside the 16 of the specification.
 Head job (from ``chv_osd_intake``)
 ----------------------------------
 
-The head is the oldest job in the block. Its fields are stable from the
-cycle its ``TLAST`` is taken until ``result_done``, so the core reads them
-there and keeps no copy.
+The head is the oldest job in the block. Its fields are stable while
+``job_ready`` is high, from the cycle after its ``TLAST`` is taken until
+``result_done``, so the core reads them there and keeps no copy.
 
 ====================  ================  ==========================================
 Signal                Width             Meaning
@@ -120,15 +120,19 @@ Signal                Width             Meaning
 The intake state machine has the states ``IN_BOUNDARY``, ``IN_SYND``,
 ``IN_SOFT`` and ``IN_DRAIN``. At the first beat it allocates the free buffer
 (buffers are filled in turn), samples the tag, the settings, the table state
-and its error code, and decides rejections 1 and 2. Syndrome beats are written
-into the buffer's syndrome flops with the pad bits cleared. Each soft beat is
-written into the soft RAM, its eight sign bits into the hard RAM under a byte
-mask, and its eight bins into the histogram, lanes at or above N masked. The
+and its error code, and decides rejections 1 and 2. It also clears the
+buffer's syndrome flops and histogram while it writes the first syndrome word,
+and syndrome beats are written with the pad bits cleared. Each soft beat is
+written into the soft RAM, its eight sign bits into the hard RAM and its eight
+bins into the histogram, with lanes at or above N taken as 0 and left out of
+the histogram. A soft beat that starts a hard word writes the whole word, with
+zero above its own byte, and the other beats write their byte under a mask.
+No stale bit at or above N is then left in the syndrome or the hard decisions
+that the walk and the correction read. The
 histogram update is pipelined in two stages (one-hot bins per lane, then a
 count of up to eight per bin added to the bin) and is complete two cycles
 after ``TLAST``. ``job_ready`` rises in the cycle after ``TLAST``, so
-``job_hist`` must not be read before ``T + 2``. A histogram is cleared at the
-first beat of its buffer's packet.
+``job_hist`` must not be read before ``T + 2``.
 
 Column-read port (``chv_osd_table``)
 ------------------------------------
@@ -162,7 +166,9 @@ Signal                Width             Meaning
 (``N_W``), ``code_m`` (``M_W``), ``table_state`` (2), ``table_error``
 (``ERR_W``), ``table_err_loc`` (16), ``table_refused`` (1) and the pulses
 ``commit_done`` and ``commit_refused``. It takes ``table_n``, ``table_m``,
-``table_e``, ``commit_req`` and ``block_busy``.
+``table_e``, ``commit_req`` and ``block_busy``. ``code_n`` and ``code_m`` go
+to intake, select and out, and ``table_state`` and ``table_error`` also to
+intake, which samples them at a first beat.
 
 The table's state machines are ``TBL_IDLE``, ``TBL_DIMS`` and ``TBL_PASS`` for
 the commit, ``WR_ADDR``, ``WR_DATA`` and ``WR_RESP`` for write bursts, and
@@ -308,10 +314,10 @@ State             Work
 ``ELIM_CONSIST`` reduces ``~row_pivot & aug & rows_mask`` in two registered
 levels and pulses ``elim_done``.
 
-After the last step, position 0 holds list column ``C_u``. Each later rotate
-pulse moves the array and the column flags on by one position, so C_MAX
-pulses bring every column past position 0 once, in list order from ``C_u``,
-and return the array to where it was.
+After the last step, position 0 holds list column ``C_u mod C_MAX``. Each
+later rotate pulse moves the array and the column flags on by one position,
+so ``C_MAX`` pulses bring every column past position 0 once, in list order
+from that column and around, and return the array to where it was.
 
 ====================  ================  ==========================================
 Signal                Width             Meaning
@@ -390,8 +396,8 @@ candidate fields from cs, and zero the fields that the status does not set.
 ahead of the m_axis register through a two-entry buffer, and sends ``h ^ x``
 for success and h otherwise. ``result_done`` is ``m_axis_tvalid &
 m_axis_tready & m_axis_tlast``, and ``result_busy`` is high from the cycle
-after ``header_load`` through ``result_done``. ``result_status`` (``STATUS_W``) goes
-with ``result_done`` to the counters.
+after ``header_load`` through ``result_done``. ``result_status``
+(``STATUS_W``) goes with ``result_done`` to the counters.
 
 Registers (``chv_osd_regs``)
 ----------------------------
