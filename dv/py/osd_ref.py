@@ -1,4 +1,5 @@
 import itertools
+import math
 from dataclasses import dataclass, field
 
 import galois
@@ -18,52 +19,98 @@ INTERNAL = 3
 ABORTED = 4
 REJECTED = 5
 
-NO_ERROR = 0
-SETTINGS_ERROR = 1
+ERR_NONE = 0x00
+ERR_NOT_COMMITTED = 0x01
+ERR_SETTINGS = 0x02
+ERR_SHORT = 0x03
+ERR_LONG = 0x04
+ERR_N_RANGE = 0x10
+ERR_M_RANGE = 0x11
+ERR_E_RANGE = 0x12
+ERR_POINTER_ORDER = 0x13
+ERR_POINTER_END = 0x14
+ERR_WEIGHT = 0x15
+ERR_CHECK_RANGE = 0x16
+ERR_CHECK_REPEAT = 0x17
+
+BOUND_REJECTED = 8
 
 
 class Table:
-    """H by columns: the check list of every variable, in the order the host packs it."""
+    """A committed column table: pointers p_0 to p_N and the check index of every edge."""
 
-    def __init__(self, num_vars, num_checks, columns):
-        if len(columns) != num_vars:
-            raise ValueError(f"{len(columns)} columns for N = {num_vars}")
-        for v, checks in enumerate(columns):
-            if len(set(checks)) != len(checks) or any(not 0 <= c < num_checks for c in checks):
-                raise ValueError(f"column {v} repeats a check or leaves 0..M-1")
+    def __init__(self, num_vars, num_checks, pointers, checks):
+        if len(pointers) != num_vars + 1:
+            raise ValueError(f"{len(pointers)} pointers for N = {num_vars}")
         self.num_vars = num_vars
         self.num_checks = num_checks
-        self.columns = [list(int(c) for c in checks) for checks in columns]
-        self.edges = sum(len(checks) for checks in self.columns)
+        self.pointers = [int(p) for p in pointers]
+        self.checks = [int(c) for c in checks]
+        self.edges = len(self.checks)
+        self.columns = [self.checks[self.pointers[j]:self.pointers[j + 1]] for j in range(num_vars)]
 
     @classmethod
-    def from_matrix(cls, h):
+    def from_columns(cls, num_vars, num_checks, columns, offset=0, filler=0):
+        """Columns packed one after another from edge `offset`; the edges below it hold `filler`."""
+        pointers = [offset]
+        checks = [filler] * offset
+        for column in columns:
+            checks += [int(c) for c in column]
+            pointers.append(len(checks))
+        table = cls(num_vars, num_checks, pointers, checks)
+        if commit_check(table, dict(n_max=1 << 16, m_max=1 << 16, e_max=1 << 16, weight_max=1 << 16))[0]:
+            raise ValueError("columns repeat a check or leave 0 to M-1")
+        return table
+
+    @classmethod
+    def from_matrix(cls, h, offset=0, filler=0):
         h = np.asarray(h, dtype=np.uint8)
-        return cls(h.shape[1], h.shape[0], [np.flatnonzero(h[:, v]).tolist() for v in range(h.shape[1])])
-
-    @classmethod
-    def from_pointers(cls, num_vars, num_checks, pointers, checks):
-        if len(pointers) != num_vars + 1 or pointers[0] != 0 or pointers[-1] != len(checks):
-            raise ValueError("pointer list does not match N and E")
-        return cls(num_vars, num_checks, [checks[pointers[v]:pointers[v + 1]] for v in range(num_vars)])
-
-    def pointers(self):
-        return np.concatenate([[0], np.cumsum([len(checks) for checks in self.columns])]).astype(int).tolist()
-
-    def check_list(self):
-        return [c for checks in self.columns for c in checks]
+        columns = [np.flatnonzero(h[:, j]).tolist() for j in range(h.shape[1])]
+        return cls.from_columns(h.shape[1], h.shape[0], columns, offset, filler)
 
     def matrix(self):
         h = np.zeros((self.num_checks, self.num_vars), dtype=np.uint8)
-        for v, checks in enumerate(self.columns):
-            h[checks, v] = 1
+        for j, column in enumerate(self.columns):
+            h[column, j] = 1
         return h
 
-    def fits(self, build):
-        limits = BUILDS[build]
-        return (1 <= self.num_vars <= limits["n_max"] and 1 <= self.num_checks <= limits["m_max"]
-                and self.edges <= limits["e_max"]
-                and all(len(checks) <= limits["weight_max"] for checks in self.columns))
+    def words_spanned(self, j):
+        weight = len(self.columns[j])
+        if weight == 0:
+            return 0
+        start = self.pointers[j]
+        return (start + weight - 1) // 4 - start // 4 + 1
+
+
+# commit
+
+def commit_check(table, limits):
+    """Error code and location of the first commit fault, (0, 0) when the table commits."""
+    n, m, e = table.num_vars, table.num_checks, table.edges
+    if not 1 <= n <= limits["n_max"]:
+        return ERR_N_RANGE, 0
+    if not 1 <= m <= limits["m_max"]:
+        return ERR_M_RANGE, 0
+    if e > limits["e_max"]:
+        return ERR_E_RANGE, 0
+    p = table.pointers
+    for j in range(n):
+        if p[j + 1] < p[j]:
+            return ERR_POINTER_ORDER, j
+        if p[j + 1] > e:
+            return ERR_POINTER_END, j
+        if p[j + 1] - p[j] > limits["weight_max"]:
+            return ERR_WEIGHT, j
+        seen = set()
+        for c in table.checks[p[j]:p[j + 1]]:
+            if c >= m:
+                return ERR_CHECK_RANGE, j
+            if c in seen:
+                return ERR_CHECK_REPEAT, j
+            seen.add(c)
+    if p[n] != e:
+        return ERR_POINTER_END, n
+    return ERR_NONE, 0
 
 
 @dataclass
@@ -76,17 +123,27 @@ class Settings:
 @dataclass
 class Result:
     status: int
-    error: int = NO_ERROR
-    columns_used: int = 0
-    rows_used: int = 0
-    rank: int = 0
+    error: int = ERR_NONE
     candidate: int = 0
     cost: int = 0
+    columns_used: int = 0
+    rank: int = 0
+    rows_used: int = 0
+    list_length: int = 0
+    candidates: int = 0
+    eligible: int = 0
+    order_used: int = 0
     correction: np.ndarray = None
+    bound: int = 0
     selection: list = field(default_factory=list)
     pivots: list = field(default_factory=list)
     nonpivots: list = field(default_factory=list)
     flips: list = field(default_factory=list)
+    flipped: list = field(default_factory=list)
+
+    @property
+    def correction_follows(self):
+        return self.status in (SUCCESS, UNCOVERED, UNSOLVABLE, INTERNAL)
 
 
 # soft values
@@ -105,29 +162,33 @@ def reliabilities(soft, num_vars):
 
 def residual(table, syndrome, hard):
     r = np.asarray(syndrome, dtype=np.uint8)[:table.num_checks].copy()
-    for v in np.flatnonzero(hard):
-        r[table.columns[v]] ^= 1
+    for j in np.flatnonzero(hard):
+        r[table.columns[j]] ^= 1
     return r
 
 
 # selection
 
+def eligible_variables(reliability, threshold):
+    return [j for j in range(len(reliability)) if reliability[j] <= threshold]
+
+
 def select(reliability, threshold, column_limit):
-    """Variables of magnitude at most the threshold, least reliable first, ties to the lower index."""
-    candidates = [v for v in range(len(reliability)) if reliability[v] <= threshold]
-    candidates.sort(key=lambda v: (int(reliability[v]), v))
-    return candidates[:column_limit]
+    """Eligible variables, least reliable first, ties to the lower index, at most the column limit."""
+    eligible = eligible_variables(reliability, threshold)
+    eligible.sort(key=lambda j: (int(reliability[j]), j))
+    return eligible[:column_limit]
 
 
 # build
 
 def build(table, selection, r, r_max):
-    """Longest prefix of the list whose checks fit r_max rows, with the dense array augmented by r."""
+    """Longest prefix of the list whose checks fit r_max rows, and its array augmented with r."""
     row_of_check = {}
     row_checks = []
     used = 0
-    for v in selection:
-        new_checks = [c for c in table.columns[v] if c not in row_of_check]
+    for j in selection:
+        new_checks = [c for c in table.columns[j] if c not in row_of_check]
         if len(row_checks) + len(new_checks) > r_max:
             break
         for c in new_checks:
@@ -136,8 +197,8 @@ def build(table, selection, r, r_max):
         used += 1
 
     array = np.zeros((len(row_checks), used + 1), dtype=np.uint8)
-    for k, v in enumerate(selection[:used]):
-        for c in table.columns[v]:
+    for k, j in enumerate(selection[:used]):
+        for c in table.columns[j]:
             array[row_of_check[c], k] = 1
     array[:, used] = r[row_checks]
     return used, row_checks, array
@@ -154,7 +215,7 @@ def uncovered_checks(r, row_checks):
 def eliminate(array):
     """Gauss-Jordan over GF(2), columns left to right, pivot on the lowest-numbered free row.
 
-    Returns the reduced array and the pivot row of every column (None for a non-pivot column).
+    Returns the reduced array and the pivot row of every column (None for a column without a pivot).
     """
     reduced = array.copy()
     rows, width = reduced.shape
@@ -203,22 +264,21 @@ def galois_cross_check(array, reduced, pivot_row):
 # candidates
 
 def candidate_flips(order, nonpivots):
-    """Non-pivot list positions flipped by each candidate: OSD-0, singles, then pairs."""
+    """Columns flipped by each candidate in number order: OSD-0, singles, then pairs."""
     first = nonpivots[:order]
     flips = [()]
-    flips += [(a,) for a in first]
+    flips += [(q,) for q in first]
     flips += list(itertools.combinations(first, 2))
     return flips
 
 
 def solve_candidate(reduced, pivot_row, flipped):
-    columns = reduced.shape[1] - 1
-    x = np.zeros(columns, dtype=np.uint8)
-    for k in flipped:
-        x[k] = 1
-    for k, p in enumerate(pivot_row):
-        if p is not None:
-            x[k] = (int(reduced[p, -1]) + sum(int(reduced[p, j]) for j in flipped)) % 2
+    x = np.zeros(reduced.shape[1] - 1, dtype=np.uint8)
+    for q in flipped:
+        x[q] = 1
+    for k, row in enumerate(pivot_row):
+        if row is not None:
+            x[k] = (int(reduced[row, -1]) + sum(int(reduced[row, q]) for q in flipped)) % 2
     return x
 
 
@@ -227,29 +287,59 @@ def cost(x, list_reliability):
 
 
 def best_candidate(reduced, pivot_row, order, list_reliability):
-    nonpivots = [k for k, p in enumerate(pivot_row) if p is None]
+    nonpivots = [k for k, row in enumerate(pivot_row) if row is None]
     flips = candidate_flips(order, nonpivots)
     best = None
-    for index, flipped in enumerate(flips):
+    for number, flipped in enumerate(flips):
         x = solve_candidate(reduced, pivot_row, flipped)
         total = cost(x, list_reliability)
         if best is None or total < best[1]:
-            best = (index, total, x)
+            best = (number, total, x)
     return best, nonpivots, flips
+
+
+# cycle bound
+
+def cycle_bound(table, hard, result, limits):
+    n = table.num_vars
+    start = 4
+    walk = math.ceil(n / 64) + 8 + sum(table.words_spanned(j) + 1 for j in np.flatnonzero(hard))
+    selection = math.ceil(n / 8) + 32
+    visited = result.selection[:result.columns_used + 1]
+    build_cycles = 12 + sum(2 * len(table.columns[j]) + table.words_spanned(j) + 2 for j in visited)
+    if result.columns_used < result.list_length:
+        build_cycles += limits["weight_max"]
+    elimination = 2 * result.columns_used + 6
+    candidates = limits["c_max"] + result.candidates + 16
+    final = limits["c_max"] + 16 + sum(table.words_spanned(j) + 2 for j in result.flipped)
+    output = math.ceil(n / 64) + 6
+
+    if result.status == REJECTED:
+        return BOUND_REJECTED
+    total = start + walk + selection + build_cycles + output
+    if result.status == UNCOVERED:
+        return total
+    total += elimination
+    if result.status == UNSOLVABLE:
+        return total
+    return total + candidates + final
 
 
 # job
 
-def settings_valid(settings, limits):
-    return (1 <= settings.column_limit <= limits["c_max"] and 0 <= settings.order <= limits["lambda_max"]
-            and 0 <= settings.threshold <= 127)
+def settings_error(settings, limits):
+    if not 1 <= settings.column_limit <= limits["c_max"] or settings.order > limits["lambda_max"]:
+        return ERR_SETTINGS
+    return ERR_NONE
 
 
 def run_job(table, syndrome, soft, settings, build_name="large", cross_check=True, limits=None):
+    """Every result field of one job on a committed table, by the rules of the interface specification."""
     limits = limits or BUILDS[build_name]
     n = table.num_vars
-    if not settings_valid(settings, limits):
-        return Result(status=REJECTED, error=SETTINGS_ERROR)
+    error = settings_error(settings, limits)
+    if error:
+        return Result(status=REJECTED, error=error, bound=BOUND_REJECTED)
 
     hard = hard_decisions(soft, n)
     reliability = reliabilities(soft, n)
@@ -257,33 +347,66 @@ def run_job(table, syndrome, soft, settings, build_name="large", cross_check=Tru
     selection = select(reliability, settings.threshold, settings.column_limit)
     used, row_checks, array = build(table, selection, r, limits["r_max"])
     listed = selection[:used]
-    result = Result(status=SUCCESS, columns_used=used, rows_used=len(row_checks),
-                    correction=hard.copy(), selection=listed)
+    result = Result(status=SUCCESS, columns_used=used, rows_used=len(row_checks), list_length=len(selection),
+                    eligible=len(eligible_variables(reliability, settings.threshold)),
+                    correction=hard.copy(), selection=selection)
 
     if uncovered_checks(r, row_checks):
         result.status = UNCOVERED
+        result.bound = cycle_bound(table, hard, result, limits)
         return result
 
     reduced, pivot_row = eliminate(array)
     if cross_check:
         galois_cross_check(array, reduced, pivot_row)
-    result.rank = sum(p is not None for p in pivot_row)
-    result.pivots = [k for k, p in enumerate(pivot_row) if p is not None]
+    result.rank = sum(row is not None for row in pivot_row)
+    result.pivots = [k for k, row in enumerate(pivot_row) if row is not None]
     if not consistent(reduced, pivot_row):
         result.status = UNSOLVABLE
+        result.bound = cycle_bound(table, hard, result, limits)
         return result
 
-    list_reliability = reliability[listed]
-    (index, total, x), nonpivots, flips = best_candidate(reduced, pivot_row, settings.order, list_reliability)
+    (number, total, x), nonpivots, flips = best_candidate(reduced, pivot_row, settings.order,
+                                                          reliability[listed])
     result.nonpivots = nonpivots
-    result.flips = list(flips[index])
-    result.candidate = index
+    result.order_used = min(settings.order, len(nonpivots))
+    result.candidates = len(flips)
+    result.flips = list(flips[number])
+    result.candidate = number
     result.cost = total
-    correction = hard.copy()
-    for k in np.flatnonzero(x):
-        correction[listed[k]] ^= 1
-    result.correction = correction
+    result.flipped = [listed[k] for k in np.flatnonzero(x)]
+    result.correction = hard.copy()
+    result.correction[result.flipped] ^= 1
+    result.bound = cycle_bound(table, hard, result, limits)
     return result
+
+
+# packet formats
+
+def pack_bits(bits, width=64):
+    bits = [int(b) for b in bits]
+    count = math.ceil(len(bits) / width)
+    return [sum(bits[width * w + i] << i for i in range(min(width, len(bits) - width * w))) for w in range(count)]
+
+
+def pack_soft(soft):
+    soft = [int(v) & 0xFF for v in soft]
+    return [sum(soft[8 * b + i] << (8 * i) for i in range(min(8, len(soft) - 8 * b)))
+            for b in range(math.ceil(len(soft) / 8))]
+
+
+def pack_fields(values):
+    values = [int(v) & 0xFFFF for v in values]
+    return [sum(values[4 * a + i] << (16 * i) for i in range(min(4, len(values) - 4 * a)))
+            for a in range(math.ceil(len(values) / 4))]
+
+
+def header_beats(result, tag):
+    beat0 = (tag & 0xFF) | (result.status << 8) | (int(result.correction_follows) << 12) | (result.error << 16)
+    beat0 |= (result.candidate << 24) | (result.cost << 32) | (result.columns_used << 48) | (result.rank << 56)
+    beat1 = result.rows_used | (result.list_length << 16) | (result.candidates << 24)
+    beat1 |= (result.eligible << 32) | (result.order_used << 48)
+    return beat0, beat1
 
 
 def syndrome_of(table, correction):

@@ -111,7 +111,7 @@ def brute_force(h, syndrome, soft, settings, limits):
 # ties, pads and the prefix rule
 
 def test_equal_cost_keeps_osd0():
-    table = osd_ref.Table(2, 1, [[0], [0]])
+    table = osd_ref.Table.from_columns(2, 1, [[0], [0]])
     result = osd_ref.run_job(table, [1], [5, 5], osd_ref.Settings(127, 2, 1))
     assert result.status == osd_ref.SUCCESS
     assert result.candidate == 0 and result.cost == 5
@@ -208,7 +208,7 @@ def test_pad_content_is_ignored():
 
 def test_prefix_stops_at_first_column_that_does_not_fit():
     # list order 0, 1, 2: column 1 needs rows 2 to 4, so column 2 stays out though it would fit
-    table = osd_ref.Table(3, 6, [[0, 1], [2, 3, 4], [0]])
+    table = osd_ref.Table.from_columns(3, 6, [[0, 1], [2, 3, 4], [0]])
     limits = dict(TINY, r_max=3)
     result = osd_ref.run_job(table, np.zeros(6, dtype=np.uint8), [1, 2, 3], osd_ref.Settings(127, 3, 0),
                              limits=limits)
@@ -216,7 +216,7 @@ def test_prefix_stops_at_first_column_that_does_not_fit():
 
 
 def test_prefix_exactly_full():
-    table = osd_ref.Table(3, 6, [[0, 1], [2], [3, 4, 5]])
+    table = osd_ref.Table.from_columns(3, 6, [[0, 1], [2], [3, 4, 5]])
     limits = dict(TINY, r_max=3)
     result = osd_ref.run_job(table, [1, 1, 1, 0, 0, 0], [1, 2, 3], osd_ref.Settings(127, 3, 0), limits=limits)
     assert result.columns_used == 2 and result.rows_used == 3
@@ -225,7 +225,7 @@ def test_prefix_exactly_full():
 
 
 def test_uncovered_and_unsolvable():
-    table = osd_ref.Table(3, 3, [[0, 1], [0, 1], [2]])
+    table = osd_ref.Table.from_columns(3, 3, [[0, 1], [0, 1], [2]])
     settings = osd_ref.Settings(10, 2, 0)
     uncovered = osd_ref.run_job(table, [0, 0, 1], [1, 2, 50], settings)
     assert uncovered.status == osd_ref.UNCOVERED
@@ -237,7 +237,7 @@ def test_uncovered_and_unsolvable():
 
 
 def test_weight_zero_column_holds_no_pivot():
-    table = osd_ref.Table(3, 2, [[], [0], [0, 1]])
+    table = osd_ref.Table.from_columns(3, 2, [[], [0], [0, 1]])
     result = osd_ref.run_job(table, [1, 1], [0, 1, 2], osd_ref.Settings(127, 3, 1))
     assert result.pivots == [1, 2]
     assert result.status == osd_ref.SUCCESS
@@ -245,7 +245,7 @@ def test_weight_zero_column_holds_no_pivot():
 
 
 def test_settings_beyond_build_are_rejected():
-    table = osd_ref.Table(2, 1, [[0], [0]])
+    table = osd_ref.Table.from_columns(2, 1, [[0], [0]])
     for build, limits in osd_ref.BUILDS.items():
         for settings in [osd_ref.Settings(127, 0, 0), osd_ref.Settings(127, limits["c_max"] + 1, 0),
                          osd_ref.Settings(127, 1, limits["lambda_max"] + 1)]:
@@ -359,3 +359,157 @@ def test_success_satisfies_syndrome_on_windows():
             else:
                 assert np.array_equal(result.correction, (soft < 0).astype(np.uint8))
     assert successes > 0
+
+
+# result fields and formats
+
+def test_fields_a_failure_leaves_zero():
+    table = osd_ref.Table.from_columns(3, 3, [[0, 1], [0, 1], [2]])
+    settings = osd_ref.Settings(10, 2, 4)
+    uncovered = osd_ref.run_job(table, [0, 0, 1], [1, 2, 50], settings)
+    assert (uncovered.columns_used, uncovered.rows_used, uncovered.list_length, uncovered.eligible) == (2, 2, 2, 2)
+    assert (uncovered.rank, uncovered.candidate, uncovered.cost, uncovered.candidates, uncovered.order_used) == \
+        (0, 0, 0, 0, 0)
+    unsolvable = osd_ref.run_job(table, [1, 0, 0], [1, -2, 50], settings)
+    assert unsolvable.rank == 1
+    assert (unsolvable.candidate, unsolvable.cost, unsolvable.candidates, unsolvable.order_used) == (0, 0, 0, 0)
+    rejected = osd_ref.run_job(table, [1, 0, 0], [1, -2, 50], osd_ref.Settings(10, 2, 17))
+    assert (rejected.status, rejected.error, rejected.bound) == (osd_ref.REJECTED, 0x02, 8)
+    assert not rejected.correction_follows and unsolvable.correction_follows
+
+
+def test_zero_residual_is_success_with_hard_decisions():
+    rng = np.random.default_rng(SEED + 6)
+    table, h = random_table(rng, 30, 12)
+    soft = rng.integers(-128, 128, 30)
+    syndrome = parity(h, (soft < 0).astype(np.int64))
+    result = osd_ref.run_job(table, syndrome, soft, osd_ref.Settings(127, 12, 16), limits=TINY)
+    assert result.status == osd_ref.SUCCESS
+    assert (result.candidate, result.cost) == (0, 0)
+    assert np.array_equal(result.correction, (soft < 0).astype(np.uint8))
+    empty = osd_ref.run_job(table, np.zeros(12, dtype=np.uint8), np.full(30, 100), osd_ref.Settings(10, 12, 0), limits=TINY)
+    assert (empty.status, empty.list_length, empty.columns_used, empty.rows_used) == (osd_ref.SUCCESS, 0, 0, 0)
+
+
+def test_candidate_count_and_order_used():
+    rng = np.random.default_rng(SEED + 7)
+    seen = set()
+    for _ in range(200):
+        table, h = random_table(rng, 12, 5, 0.4)
+        syndrome, soft = random_job(rng, table, h)
+        order = int(rng.integers(0, 17))
+        result = osd_ref.run_job(table, syndrome, soft, osd_ref.Settings(127, 12, order), limits=TINY)
+        if result.status != osd_ref.SUCCESS:
+            continue
+        free = result.columns_used - result.rank
+        count = min(order, free)
+        assert result.order_used == count
+        assert result.candidates == 1 + count + count * (count - 1) // 2
+        seen.add(count)
+    assert len(seen) > 3
+
+
+def test_header_beats():
+    result = osd_ref.Result(status=osd_ref.SUCCESS, candidate=137, cost=16256, columns_used=128, rank=120,
+                            rows_used=256, list_length=128, candidates=137, eligible=4096, order_used=16)
+    beat0, beat1 = osd_ref.header_beats(result, 0xA5)
+    assert beat0 == 0xA5 | 1 << 12 | 137 << 24 | 16256 << 32 | 128 << 48 | 120 << 56
+    assert beat1 == 256 | 128 << 16 | 137 << 24 | 4096 << 32 | 16 << 48
+    assert beat0 >> 64 == 0 and beat1 >> 56 == 0
+    rejected = osd_ref.Result(status=osd_ref.REJECTED, error=0x16)
+    assert osd_ref.header_beats(rejected, 3) == (3 | 5 << 8 | 0x16 << 16, 0)
+
+
+def test_packing():
+    assert osd_ref.pack_soft([-1, 2, -128, 127, 0, 0, 0, 0, 5]) == [0x000000007F80_02FF, 0x05]
+    assert osd_ref.pack_bits([1] + [0] * 63 + [0, 1]) == [1, 2]
+    assert osd_ref.pack_fields([1, 2, 3, 4, 0xFFFF]) == [0x0004000300020001, 0xFFFF]
+
+
+# cycle bound
+
+def test_bound_at_the_large_limits():
+    # 128 weight-16 columns from edge 1, so every column starts at 1 mod 4 and spans 5 words
+    columns = [[(16 * j + i) % 2048 for i in range(16)] for j in range(128)] + [[] for _ in range(4096 - 128)]
+    table = osd_ref.Table.from_columns(4096, 2048, columns, offset=1)
+    assert all(table.pointers[j] % 4 == 1 and table.words_spanned(j) == 5 for j in range(128))
+    result = osd_ref.Result(status=osd_ref.SUCCESS, columns_used=128, list_length=128, candidates=137,
+                            selection=list(range(128)), flipped=list(range(128)))
+    hard = np.zeros(4096, dtype=np.uint8)
+    residual_term = 64 + 8
+    assert osd_ref.cycle_bound(table, hard, result, osd_ref.BUILDS["large"]) == 7205 + residual_term
+
+
+def test_bound_terms_by_status():
+    # list 0, 1, 2: column 2 overflows r_max 3 and is visited by the build
+    table = osd_ref.Table.from_columns(4, 6, [[0, 1], [2], [3, 4, 5], []], offset=3, filler=0xFFFF)
+    limits = dict(TINY, r_max=3, c_max=8)
+    assert [table.words_spanned(j) for j in range(4)] == [2, 1, 2, 0]
+    soft = [-1, 2, 3, -90]
+    hard_term = (2 + 1) + (0 + 1)
+    start, walk, select, result_term = 4, 1 + 8 + hard_term, 1 + 32, 1 + 6
+    build_term = 12 + (4 + 2 + 2) + (2 + 1 + 2) + (6 + 2 + 2) + 16
+    uncovered = osd_ref.run_job(table, [0, 0, 0, 1, 0, 0], soft, osd_ref.Settings(50, 3, 1), limits=limits)
+    assert uncovered.status == osd_ref.UNCOVERED
+    assert uncovered.bound == start + walk + select + build_term + result_term
+    success = osd_ref.run_job(table, [1, 1, 1, 0, 0, 0], soft, osd_ref.Settings(50, 3, 1), limits=limits)
+    assert success.status == osd_ref.SUCCESS and success.flipped == [1]
+    elimination, candidates, final = 2 * 2 + 6, 8 + 1 + 16, 8 + 16 + (1 + 2)
+    assert success.bound == start + walk + select + build_term + result_term + elimination + candidates + final
+
+
+# commit
+
+def test_commit_faults_in_order():
+    limits = osd_ref.BUILDS["small"]
+
+    def table(n, m, pointers, checks):
+        return osd_ref.Table(n, m, pointers, checks)
+
+    assert osd_ref.commit_check(table(2, 2, [0, 1, 2], [0, 1]), limits) == (0, 0)
+    assert osd_ref.commit_check(table(1025, 2, [0] * 1026, []), limits) == (0x10, 0)
+    assert osd_ref.commit_check(table(2, 513, [0, 1, 2], [0, 1]), limits) == (0x11, 0)
+    assert osd_ref.commit_check(table(1, 1, [0, 4097], [0] * 4097), limits) == (0x12, 0)
+    assert osd_ref.commit_check(table(2, 2, [1, 0, 2], [0, 1]), limits) == (0x13, 0)
+    assert osd_ref.commit_check(table(2, 2, [0, 1, 3], [0, 1]), limits) == (0x14, 1)
+    assert osd_ref.commit_check(table(1, 20, [0, 17], list(range(17))), limits) == (0x15, 0)
+    assert osd_ref.commit_check(table(2, 2, [0, 1, 2], [0, 2]), limits) == (0x16, 1)
+    assert osd_ref.commit_check(table(2, 2, [0, 2, 3], [1, 1, 0]), limits) == (0x17, 0)
+    assert osd_ref.commit_check(table(2, 2, [0, 1, 1], [0, 1]), limits) == (0x14, 2)
+    assert osd_ref.commit_check(table(1, 2, [2, 3], [0xFFFF, 7, 1]), limits) == (0, 0)
+
+
+def test_edges_below_first_pointer_take_no_part():
+    rng = np.random.default_rng(SEED + 8)
+    for _ in range(30):
+        h = (rng.random((7, 15)) < 0.3).astype(np.uint8)
+        plain = osd_ref.Table.from_matrix(h)
+        shifted = osd_ref.Table.from_matrix(h, offset=int(rng.integers(1, 4)), filler=0xFFFF)
+        syndrome, soft = random_job(rng, plain, h)
+        settings = osd_ref.Settings(127, 12, 4)
+        first = osd_ref.run_job(plain, syndrome, soft, settings, limits=TINY)
+        second = osd_ref.run_job(shifted, syndrome, soft, settings, limits=TINY)
+        assert (first.status, first.candidate, first.cost) == (second.status, second.candidate, second.cost)
+        assert np.array_equal(first.correction, second.correction)
+
+
+def test_constants_match_the_shared_header():
+    path = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "rtl", "chv_osd_defs.vh")
+    defines = {}
+    with open(path) as source:
+        for line in source:
+            fields = line.split()
+            if len(fields) >= 3 and fields[0] == "`define":
+                value = fields[2].split("'")[-1]
+                base = {"h": 16, "d": 10}.get(value[0], 10)
+                digits = value[1:] if value[0] in "hd" else value
+                if digits.isalnum():
+                    defines[fields[1]] = int(digits, base)
+    codes = {"SUCCESS": "ST_SUCCESS", "UNCOVERED": "ST_UNCOVERED", "UNSOLVABLE": "ST_UNSOLVABLE",
+             "INTERNAL": "ST_INTERNAL", "ABORTED": "ST_ABORTED", "REJECTED": "ST_REJECTED",
+             "BOUND_REJECTED": "BOUND_REJECTED"}
+    codes.update({name: name for name in dir(osd_ref) if name.startswith("ERR_")})
+    for name, define in codes.items():
+        assert defines["CHV_OSD_" + define] == getattr(osd_ref, name), name
+    assert defines["CHV_OSD_COL_WEIGHT_MAX"] == osd_ref.BUILDS["large"]["weight_max"]
+    assert defines["CHV_OSD_LAMBDA_MAX"] == osd_ref.BUILDS["large"]["lambda_max"]
