@@ -100,9 +100,12 @@ Signal                Width             Meaning
 ``job_synd``          ``M_MAX``         syndrome, bits at or above M zero
 ``job_hist``          ``BINS*HIST_W``   count of variables per reliability,
                                         bin b in bits ``[b*HIST_W +: HIST_W]``
-``hard_rd_en``        1, in             read of the head job's hard decisions,
-                                        from select (walk) or out (result)
-``hard_rd_word``      ``HARD_WORD_W``,  word index, 64 variables a word
+``sel_hard_rd_en``    1, in             read of the head job's hard decisions,
+                                        from select (walk)
+``sel_hard_rd_word``  ``HARD_WORD_W``,  word index, 64 variables a word
+                      in
+``out_hard_rd_en``    1, in             the same read from out (result)
+``out_hard_rd_word``  ``HARD_WORD_W``,
                       in
 ``hard_rd_data``      64                one cycle after the read, held until
                                         the next read
@@ -129,10 +132,12 @@ the histogram. A soft beat that starts a hard word writes the whole word, with
 zero above its own byte, and the other beats write their byte under a mask.
 No stale bit at or above N is then left in the syndrome or the hard decisions
 that the walk and the correction read. The
-histogram update is pipelined in two stages (one-hot bins per lane, then a
-count of up to eight per bin added to the bin) and is complete two cycles
-after ``TLAST``. ``job_ready`` rises in the cycle after ``TLAST``, so
-``job_hist`` must not be read before ``T + 2``.
+histogram update is pipelined in three stages (the lane reliabilities, then
+a count of up to eight per bin, then the count added to the bin) and is
+complete at the end of the second cycle after ``TLAST``. ``job_ready`` rises
+in the cycle after ``TLAST``, so ``job_hist`` must not be read before
+``T + 2``. The select and out read requests of the hard RAM never overlap, and
+the intake merges them onto the one RAM port.
 
 Column-read port (``chv_osd_table``)
 ------------------------------------
