@@ -198,22 +198,30 @@ Stage  Work                                                         Latency
 =====  ===========================================================  =======
 scan   Reads the hard RAM one word a cycle. A word with set bits    1 + 1
        stays while its lowest set bit is taken, one index a cycle.
+       A zero word is passed over as it arrives.
 ptr    Reads ``p_j`` and ``p_{j+1}`` of the next index.             1
-word   Reads the column's check words, one a cycle, with one        1 + 2
-       boundary cycle per column. Edges outside ``[p_j,
+word   Takes the next column in a boundary cycle, then reads its    1 + 2
+       check words, one a cycle. Edges outside ``[p_j,
        p_{j+1})`` are masked, up to four check indices are
        registered, and their bits of ``r`` are toggled from
        one-hot decodes.
 =====  ===========================================================  =======
 
-A word shared by two columns is applied once for each column, and each
-application toggles only that column's checks. The walk ends when the scan
-has passed word ``ceil(N/64) - 1`` and the FIFOs and the toggle stage are
-empty. The word stage is the slowest and never waits for more than the scan's
-own time, which gives the residual term.
+The word stage keeps the index of the last check word it read, and the RAM
+holds that word on ``chk_rd_data`` because no other unit reads the table
+during the walk. When a column's first word is that word, the boundary cycle
+applies it with the new column's mask instead of reading it again, so a word
+shared by consecutive columns is read once. A column then takes one boundary
+cycle plus one cycle for every word not already held, at most ``W_j + 1``.
+The held index is cleared at the take. The walk ends when the scan has passed
+word ``ceil(N/64) - 1`` and the FIFOs and the toggle stage are empty. The
+word stage is the slowest and never waits for more than the scan's own time,
+which gives the residual term.
 
 ``SEL_PREFIX`` turns ``job_hist`` into 128 start offsets, eight bins a cycle
-over 16 cycles, with a running sum. Offsets saturate at ``C_MAX``, because
+over 16 cycles, with a running sum. Each group of eight bins passes three
+registers: the bins clamped to ``C_MAX``, their exclusive prefix in three
+doubling levels, and the offsets written with the running sum added. Offsets saturate at ``C_MAX``, because
 no list position at or above ``C_MAX`` is kept. It also forms the eligible
 count (bins up to the threshold) and ``C = min(eligible, column limit)``.
 The prefix follows the walk, which ends at ``T + 3`` at the earliest, so
@@ -235,7 +243,9 @@ S4     index and reliability written into the list by lanes with position
        below C
 =====  ================================================================
 
-``build_start`` pulses when the last word has left S4. The list is in flops,
+``build_start`` pulses when the last word has left S4. The walk and the
+final check never toggle ``r`` in the same cycle, so the two sets of four
+toggles share one decode. The list is in flops,
 ``C_MAX`` entries of ``VAR_W + REL_W`` bits, with three combinational read
 ports:
 
