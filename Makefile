@@ -2,6 +2,7 @@ include tools/tools.mk
 
 TOP = chv_top
 BUILDS = large small
+OSD_BUILDS = osd_large osd_small
 PYTHON ?= python3
 TEST_ARGS ?=
 
@@ -9,9 +10,9 @@ export SIM SIM_COMPILE SIM_RUN PYTHON
 
 .PHONY: lint elab synth cases test mutants coverage formal pnr eqcheck gatesim gatesim-routed clean
 
-lint: $(addprefix lint-,$(BUILDS) reduced)
+lint: $(addprefix lint-,$(BUILDS) reduced $(OSD_BUILDS))
 
-elab: $(addprefix elab-,$(BUILDS))
+elab: $(addprefix elab-,$(BUILDS) $(OSD_BUILDS))
 
 synth: $(addprefix synth-,$(BUILDS))
 
@@ -24,6 +25,9 @@ lint-%: rtl/chv_%.f
 elab-%: rtl/chv_%.f
 	$(call check_tools,$(ELAB_TOOLS))
 	$(call ELAB_CMD,$<,$(TOP))
+
+# the post-processor has a top level of its own
+$(addprefix lint-,$(OSD_BUILDS)) $(addprefix elab-,$(OSD_BUILDS)): TOP = chv_osd_top
 
 synth-%: rtl/chv_%.f
 	$(call check_tools,$(SYNTH_TOOLS))
