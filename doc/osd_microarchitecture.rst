@@ -389,7 +389,7 @@ Final check and result (``chv_osd_out``)
 ----------------------------------------
 
 States of the result machine: ``OUT_IDLE``, ``OUT_XPASS``, ``OUT_ZERO``,
-``OUT_HEAD0``, ``OUT_HEAD1``, ``OUT_CORR``. A second machine, ``CLR_IDLE``
+``OUT_HEAD0``, ``OUT_CORR``, ``OUT_SEND``. A second machine, ``CLR_IDLE``
 and ``CLR_RUN``, clears the correction bitmap from ``job_take``, one word a
 cycle for ``ceil(N/64)`` words. The bitmap is one ``chv_ram_1p`` of
 ``N_MAX/64`` words of 64 bits, written under a bit mask.
@@ -401,14 +401,23 @@ in its pivot row), or when it is a flipped free column. Such columns enter a
 16-entry FIFO, and the rotation pauses while the FIFO is full. The walk takes
 each column from the FIFO, reads ``list_c_var``, sets the variable's bitmap
 bit, reads the column's pointers and check words, and toggles its checks in
-``r`` through ``res_toggle_valid``. ``OUT_ZERO`` waits for the last toggle
-and samples ``residual_zero``.
+``r`` through ``res_toggle_valid``. The walk has the pointer, span FIFO and
+word stages of the residual walk, with the same reuse of a held check word.
+The pass ends when the ``C_MAX`` pulses are done and the x test, the FIFOs
+and the toggle register are empty, and ``residual_zero`` is sampled in the
+one cycle of ``OUT_ZERO`` that follows.
 
 The header registers take the tag and error from the head job, C and the
-eligible count from select, ``C_u``, R and the rank from elim, and the
-candidate fields from cs, and zero the fields that the status does not set.
+eligible count from select, ``C_u``, R and the rank from elim at
+``elim_done``, and the candidate fields from cs at ``cs_done``, and zero the
+fields that the status does not set. ``header_load`` is ``core_abort``,
+``reject_start`` or the one cycle of ``OUT_HEAD0``, which follows
+``elim_done`` with a failure or the sample of ``residual_zero``. At the load
+beat 0 enters the m_axis register and beat 1 the two-entry buffer.
+``OUT_SEND`` waits for the last beat.
 ``OUT_CORR`` reads the hard RAM and the bitmap at the same word, one a cycle
-ahead of the m_axis register through a two-entry buffer, and sends ``h ^ x``
+ahead of the m_axis register through the two-entry buffer, with the first
+read in the ``header_load`` cycle, and sends ``h ^ x``
 for success and h otherwise. ``result_done`` is ``m_axis_tvalid &
 m_axis_tready & m_axis_tlast``, and ``result_busy`` is high from the cycle
 after ``header_load`` through ``result_done``. ``result_status``
