@@ -282,9 +282,12 @@ byte ``c mod 8`` of word ``c/8``, written under a byte mask.
 
 ``build_start`` clears the array, the augmented column, the row pivot flags,
 the column pivot flags and the covered flags in one cycle. The columns are
-taken in list order. For column k, ``list_a_var`` gives the pointer read,
-then the check words are read ahead while the checks are handled one every
-two cycles:
+taken in list order. For column k, ``list_a_var`` gives the pointer read.
+The column's first check word is read in the cycle the pointers arrive, and
+each later word in the B1 cycle of the previous word's last check. The B0
+after a read takes its check straight from ``chk_rd_data`` and keeps the word
+in a register for the word's other checks. A column then takes ``2*w_j + 2``
+cycles, with its checks handled one every two cycles:
 
 =====  ================================================================
 Cycle  Work
