@@ -215,7 +215,9 @@ module chv_osd_regs (
       `CHV_OSD_REG_TABLE_STATUS: begin
         read_value[`CHV_OSD_TABLE_STATUS_STATE_LSB+:`CHV_OSD_TABLE_STATUS_STATE_W] = table_state;
         read_value[`CHV_OSD_TABLE_STATUS_REFUSED] = table_refused;
-        read_value[`CHV_OSD_TABLE_STATUS_ERR_LSB+:`CHV_OSD_ERR_W] = table_error;
+        if (table_state != `CHV_OSD_TABLE_CHECKING) begin
+          read_value[`CHV_OSD_TABLE_STATUS_ERR_LSB+:`CHV_OSD_ERR_W] = table_error;
+        end
       end
       `CHV_OSD_REG_TABLE_ERR_LOC: read_value[`CHV_OSD_FIELD_W-1:0] = table_err_loc;
       `CHV_OSD_REG_SETTINGS: begin
