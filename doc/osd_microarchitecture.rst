@@ -173,12 +173,19 @@ Signal                Width             Meaning
 ``commit_done`` and ``commit_refused``. It takes ``table_n``, ``table_m``,
 ``table_e``, ``commit_req`` and ``block_busy``. ``code_n`` and ``code_m`` go
 to intake, select and out, and ``table_state`` and ``table_error`` also to
-intake, which samples them at a first beat.
+intake, which samples them at a first beat. ``table_error`` is the code a job
+is rejected with in the current state: the fault when failed,
+``NOT_COMMITTED`` when not committed or while the check pass runs, and zero
+when committed. ``chv_osd_regs`` shows zero in ``TABLE_STATUS`` while the pass
+runs. ``block_busy`` is high in the cycle of a packet's first beat, so that a
+commit request or a table write beat in that cycle is refused.
 
 The table's state machines are ``TBL_IDLE``, ``TBL_DIMS`` and ``TBL_PASS`` for
 the commit, ``WR_ADDR``, ``WR_DATA`` and ``WR_RESP`` for write bursts, and
 ``RD_ADDR`` and ``RD_DATA`` for read bursts. The pass walks the columns in
-order with the pointer reads one column ahead of the word reads. Each word
+order with the pointer reads running ahead of the word reads through an
+eight-entry column FIFO, and a pointer fault travels down the word pipeline
+as a token, so faults leave it in column order. Each word
 compares its up to four checks with M and with the up to 15 earlier checks of
 the column held in registers, and reports the first fault in edge order. A
 column takes ``max(W_j, 1)`` cycles.
