@@ -340,7 +340,10 @@ module chv_osd_out (
   end
 
   always @(posedge clk) begin
-    if (cs_done) begin
+    if (!rst_n) begin
+      rot_count_reg <= C_MAX[C_W-1:0];
+      rot_index_reg <= {COL_W{1'b0}};
+    end else if (cs_done) begin
       rot_count_reg <= {C_W{1'b0}};
       rot_index_reg <= cols_used_reg[COL_W-1:0];
     end else if (rotate) begin
