@@ -194,8 +194,8 @@ Residual and selection (``chv_osd_select``)
 -------------------------------------------
 
 States: ``SEL_IDLE``, ``SEL_WALK``, ``SEL_PREFIX``, ``SEL_PASS``,
-``SEL_HOLD``. ``SEL_HOLD`` lasts from ``build_start``, or from the take of a
-rejected job, until ``result_done``. ``core_busy`` is high outside
+``SEL_HOLD``. ``SEL_HOLD`` lasts from ``build_start``, from the take of a
+rejected job or from ``core_abort``, until ``result_done``. ``core_busy`` is high outside
 ``SEL_IDLE``.
 
 The walk is three decoupled stages with two-entry FIFOs between them:

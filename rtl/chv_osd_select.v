@@ -375,7 +375,7 @@ module chv_osd_select (
   wire word_is_first = (word_cur_reg == word_first_reg);
   wire word_is_last = (word_cur_reg == word_last_reg);
 
-  // field lanes of a word, low and high ends of the span
+  // edge lanes of a word, low and high ends of the span
   function [EDGES-1:0] edge_mask;
     input is_first;
     input is_last;
