@@ -869,7 +869,7 @@ module chv_osd_table (
   wire s3_column_fault;
 
   assign s3_column_fault = s3_token_reg | s3_lane_fault;
-  assign pass_end = s3_valid_reg & (s3_column_fault | s3_final_reg);
+  assign pass_end = pass_on & s3_valid_reg & (s3_column_fault | s3_final_reg);
   assign pass_fail = s3_column_fault | s3_final_fault_reg;
   assign pass_error = s3_token_reg ? token_error : s3_lane_fault ? s3_lane_error :
       s3_final_fault_reg ? `CHV_OSD_ERR_POINTER_END : `CHV_OSD_ERR_NONE;
