@@ -274,11 +274,10 @@ def candidate_flips(order, nonpivots):
 
 def solve_candidate(reduced, pivot_row, flipped):
     x = np.zeros(reduced.shape[1] - 1, dtype=np.uint8)
-    for q in flipped:
-        x[q] = 1
-    for k, row in enumerate(pivot_row):
-        if row is not None:
-            x[k] = (int(reduced[row, -1]) + sum(int(reduced[row, q]) for q in flipped)) % 2
+    x[list(flipped)] = 1
+    columns = [k for k, row in enumerate(pivot_row) if row is not None]
+    rows = [pivot_row[k] for k in columns]
+    x[columns] = (reduced[rows, -1] + reduced[np.ix_(rows, list(flipped))].sum(axis=1)) % 2
     return x
 
 
