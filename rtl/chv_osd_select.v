@@ -216,7 +216,6 @@ module chv_osd_select (
 
   // lowest set bit
   reg [5:0] lowest;
-  reg bits_any;
 
   always @* begin
     lowest = 6'd0;
@@ -225,18 +224,23 @@ module chv_osd_select (
         lowest = lane[5:0];
       end
     end
-    bits_any = |bits_reg;
   end
 
+  // a held word always has a set bit, and a flag tells whether more than one is left, to keep
+  // the bit search off the path to the read enable
+  reg bits_multi_reg;
   wire [63:0] bits_rest = bits_reg & (bits_reg - 64'd1);
-  wire index_push = in_walk && bits_valid_reg && bits_any && (index_count_reg != 2'd2 || index_pop);
-  wire bits_free = !bits_valid_reg || !bits_any || (index_push && !(|bits_rest));
+  wire [63:0] bits_after = bits_rest & (bits_rest - 64'd1);
+  wire [63:0] hold_rest = hard_rd_data & (hard_rd_data - 64'd1);
+  wire index_push = in_walk && bits_valid_reg && (index_count_reg != 2'd2 || index_pop);
+  wire bits_free = !bits_valid_reg || (index_push && !bits_multi_reg);
 
   // zero words are passed over on arrival and only words with set bits wait for the index stage
   wire hold_zero = !(|hard_rd_data);
   wire hold_take = in_walk && hold_valid_reg && (hold_zero || bits_free);
+  wire hold_load = hold_take && !hold_zero;
   wire scan_issue = in_walk && !scan_issued_reg && (!hold_valid_reg || hold_take);
-  wire scan_done = scan_issued_reg && !hold_valid_reg && (!bits_valid_reg || !bits_any);
+  wire scan_done = scan_issued_reg && !hold_valid_reg && !bits_valid_reg;
 
   always @(posedge clk) begin
     if (!rst_n || walk_flush) begin
@@ -253,7 +257,7 @@ module chv_osd_select (
         hold_word_reg   <= scan_addr_reg;
       end
       hold_valid_reg <= scan_issue || (hold_valid_reg && !hold_take);
-      if (hold_take && !hold_zero) begin
+      if (hold_load) begin
         bits_valid_reg <= 1'b1;
         bits_word_reg  <= hold_word_reg;
       end else if (bits_free) begin
@@ -263,10 +267,12 @@ module chv_osd_select (
   end
 
   always @(posedge clk) begin
-    if (hold_take && !hold_zero) begin
-      bits_reg <= hard_rd_data;
+    if (hold_load) begin
+      bits_reg       <= hard_rd_data;
+      bits_multi_reg <= |hold_rest;
     end else if (index_push) begin
-      bits_reg <= bits_rest;
+      bits_reg       <= bits_rest;
+      bits_multi_reg <= |bits_after;
     end
   end
 
