@@ -1,6 +1,7 @@
 +incdir+rtl
 rtl/chv_ram_1p.v
 rtl/chv_osd_regs.v
+rtl/chv_osd_table_pass.v
 rtl/chv_osd_table.v
 rtl/chv_osd_intake.v
 rtl/chv_osd_select.v
