@@ -8,7 +8,7 @@ the build and the elimination (``chv_osd_elim``), the candidates
 (``chv_osd_cs``) and the final check and result (``chv_osd_out``). Each phase
 starts on a one-cycle pulse from the phase before it, and the result's last
 beat frees the core and the job's buffer. ``chv_osd_top`` only connects the
-units and the RAM wrappers, and its wire names are the interface names used
+units, which hold their own RAM wrappers, and its wire names are the interface names used
 below. Widths are the names of ``chv_osd_defs.vh`` without the ``CHV_OSD_``
 prefix.
 
@@ -20,8 +20,9 @@ Unit                  Contents
 ====================  ==========================================================
 ``chv_osd_regs``      s_axil register file, settings, commit and abort request
                       pulses, status, counters, interrupt
-``chv_osd_table``     s_axi slave, pointer and check-index memories, commit
-                      and check pass, the column-read port
+``chv_osd_table``     s_axi slave, pointer and check-index memories, commit,
+                      the column-read port, and the check pass in
+                      ``chv_osd_table_pass``
 ``chv_osd_intake``    s_axis intake, length check and drain, two job buffers
                       (syndrome, hard decisions, soft values, histogram,
                       settings, tag, error), buffer order
