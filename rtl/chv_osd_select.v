@@ -228,10 +228,28 @@ module chv_osd_select (
 
   // a held word always has a set bit, and a flag tells whether more than one is left, to keep
   // the bit search off the path to the read enable
+  function [1:0] ones_upto3;
+    input [63:0] bits;
+    reg [127:0] count;
+    reg [2:0] sum;
+    integer step;
+    integer slot;
+    begin
+      for (slot = 0; slot < 64; slot = slot + 1) begin
+        count[2*slot+:2] = {1'b0, bits[slot]};
+      end
+      for (step = 32; step >= 1; step = step / 2) begin
+        for (slot = 0; slot < step; slot = slot + 1) begin
+          sum = {1'b0, count[4*slot+:2]} + {1'b0, count[4*slot+2+:2]};
+          count[2*slot+:2] = (sum > 3'd3) ? 2'd3 : sum[1:0];
+        end
+      end
+      ones_upto3 = count[1:0];
+    end
+  endfunction
+
   reg bits_multi_reg;
   wire [63:0] bits_rest = bits_reg & (bits_reg - 64'd1);
-  wire [63:0] bits_after = bits_rest & (bits_rest - 64'd1);
-  wire [63:0] hold_rest = hard_rd_data & (hard_rd_data - 64'd1);
   wire index_push = in_walk && bits_valid_reg && (index_count_reg != 2'd2 || index_pop);
   wire bits_free = !bits_valid_reg || (index_push && !bits_multi_reg);
 
@@ -269,10 +287,10 @@ module chv_osd_select (
   always @(posedge clk) begin
     if (hold_load) begin
       bits_reg       <= hard_rd_data;
-      bits_multi_reg <= |hold_rest;
+      bits_multi_reg <= (ones_upto3(hard_rd_data) >= 2'd2);
     end else if (index_push) begin
       bits_reg       <= bits_rest;
-      bits_multi_reg <= |bits_after;
+      bits_multi_reg <= (ones_upto3(bits_reg) == 2'd3);
     end
   end
 
