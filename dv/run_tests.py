@@ -13,11 +13,13 @@ from dataclasses import dataclass, field
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
-KINDS = ("py", "unit", "top")
+KINDS = ("py", "unit", "top", "osd")
 BUILDS = ("large", "small")
 TOP_FILES = "dv/tb/tb_top.f"
 GATE_FILES = "dv/tb/tb_gate.f"
 TOP_MODULE = "tb_top"
+OSD_FILES = "dv/osd/tb_osd_top.f"
+OSD_MODULE = "tb_osd_top"
 STARTS = ("random",)
 
 BAD_LINE = re.compile(r"^(\[\d+\]\s*)?%?(ERROR|FATAL|Error|Fatal)\b")
@@ -80,7 +82,7 @@ def read_testlist(path):
         for word in words[4:]:
             if word.startswith("+"):
                 plusargs.append(word)
-            elif word.startswith("start=") and word[len("start="):] in STARTS and kind == "top" and not start:
+            elif word.startswith("start=") and word[len("start="):] in STARTS and kind in ("top", "osd") and not start:
                 start = word[len("start="):]
             else:
                 sys.exit(f"{path}:{number}: '{word}' is neither a plusarg nor a start marker of a top-level test "
@@ -137,16 +139,20 @@ def shown(path):
     return path.relative_to(ROOT) if path.is_relative_to(ROOT) else path
 
 
-def moved_rtl_list(build, rtl_dir, work):
+def rtl_name(kind, build):
+    return f"chv_osd_{build}" if kind == "osd" else f"chv_{build}"
+
+
+def moved_rtl_list(name, rtl_dir, work):
     moved = []
-    for line in (rtl_dir / f"chv_{build}.f").read_text().splitlines():
+    for line in (rtl_dir / f"{name}.f").read_text().splitlines():
         word = line.strip()
         if word == "+incdir+rtl":
             line = f"+incdir+{rtl_dir}"
         elif word.startswith("rtl/"):
             line = str(rtl_dir / word[len("rtl/"):])
         moved.append(line)
-    path = work / f"chv_{build}.f"
+    path = work / f"{name}.f"
     path.write_text("\n".join(moved) + "\n")
     return path
 
@@ -155,21 +161,24 @@ def prepare_build(key, sim_root, rtl_dir=None, netlist=None):
     kind, build = key[0], key[1]
     work = sim_root / "_".join(key)
     work.mkdir(parents=True, exist_ok=True)
-    rtl_list = f"rtl/chv_{build}.f"
-    if rtl_dir and (rtl_dir / f"chv_{build}.f").exists():
-        rtl_list = str(moved_rtl_list(build, rtl_dir, work))
+    name = rtl_name(kind, build)
+    rtl_list = f"rtl/{name}.f"
+    if rtl_dir and (rtl_dir / f"{name}.f").exists():
+        rtl_list = str(moved_rtl_list(name, rtl_dir, work))
     if netlist:
         # unit checkers look inside the units, so only the port checker is bound to a netlist
         rtl_list, bench_list, top = str(netlist), GATE_FILES, TOP_MODULE
     elif kind == "top":
         bench_list, top = TOP_FILES, TOP_MODULE
+    elif kind == "osd":
+        bench_list, top = OSD_FILES, OSD_MODULE
     else:
         bench_list, top = f"dv/unit/{key[2]}.f", key[2]
     filelist = work / "files.f"
     filelist.write_text(f"-f {rtl_list}\n-f {bench_list}\n")
     missing = [name for name in (rtl_list, bench_list) if not (ROOT / name).exists()]
-    if rtl_dir and not (rtl_dir / f"chv_{build}.f").exists():
-        missing.append(str(rtl_dir / f"chv_{build}.f"))
+    if rtl_dir and not (rtl_dir / f"{name}.f").exists():
+        missing.append(str(rtl_dir / f"{name}.f"))
     return Build(key, work, filelist, top, work / "compile.log", missing=missing)
 
 
@@ -212,7 +221,11 @@ def judge(test, returncode, timed_out, text, timeout):
 def start_flags(test):
     if not test.start:
         return ""
-    return template("SIM_START_" + test.start.upper()).format(seed=test.seed)
+    flags = template("SIM_START_" + test.start.upper()).format(seed=test.seed)
+    if test.kind == "osd":
+        # the template names the decoder's top level as the two-state module
+        flags = re.sub(r"\bchv_top\b", "chv_osd_top", flags)
+    return flags
 
 
 def run_test(test, targets, run_template, timeout):
@@ -227,7 +240,7 @@ def run_test(test, targets, run_template, timeout):
             test.status, test.reason = "FAIL", f"{target.error} (see {shown(target.log)})"
             return test
         plusargs = [f"+SEED={test.seed}"] + test.plusargs
-        if test.kind == "top":
+        if test.kind in ("top", "osd"):
             plusargs.insert(0, f"+TEST={test.name}")
         if test.start and "{start}" not in run_template:
             test.status, test.reason = "FAIL", "the run template has no {start} field for the start marker"

@@ -1,0 +1,532 @@
+class osd_gen;
+  // random columns packed from edge offset, pads of the last pointer beat random
+  static function osd_table random_table(int n, int m, int max_weight, int offset = 0, int edge_budget = E_MAX);
+    osd_table t = new();
+    int e = offset;
+    bit used[];
+    for (int k = 0; k < offset; k++) t.chk[k] = $urandom;
+    used = new[m];
+    for (int j = 0; j < n; j++) begin
+      int room = edge_budget - e - (n - j - 1);
+      int w = osd_knobs::pick(0, max_weight < m ? max_weight : m);
+      if (w > room) w = room > 0 ? room : 0;
+      t.ptr[j] = e;
+      foreach (used[c]) used[c] = 0;
+      for (int k = 0; k < w; k++) begin
+        int c;
+        do c = osd_knobs::pick(0, m - 1); while (used[c]);
+        used[c] = 1;
+        t.chk[e++] = c;
+      end
+    end
+    t.ptr[n] = e;
+    for (int k = n + 1; k < 4 * ((n + 4) / 4); k++) t.ptr[k] = $urandom;
+    for (int k = e; k < 4 * ((e + 3) / 4); k++) t.chk[k] = $urandom;
+    t.n = n;
+    t.m = m;
+    t.e = e;
+    return t;
+  endfunction
+
+  // syndrome of a random error, soft values that favour it, random pads
+  static function void random_job(osd_table t, int kind, output bit [63:0] beats[$]);
+    bit error[] = new[t.n];
+    bit syndrome[] = new[64 * t.syndrome_beats()];
+    int weight = osd_knobs::pick(0, 12);
+    int noise = osd_knobs::pick(0, 3);
+    bit [7:0] values[] = new[8 * t.soft_beats()];
+    for (int k = 0; k < weight; k++) error[osd_knobs::pick(0, t.n - 1)] = 1;
+    for (int j = 0; j < t.n; j++)
+      if (error[j]) for (int k = t.ptr[j]; k < t.ptr[j+1]; k++) syndrome[t.chk[k]] ^= 1'b1;
+    for (int c = t.m; c < syndrome.size(); c++) syndrome[c] = $urandom;
+    for (int k = 0; k < noise; k++) syndrome[osd_knobs::pick(0, t.m - 1)] ^= 1'b1;
+    foreach (values[j]) begin
+      int value;
+      case (kind)
+        0: value = $urandom;
+        1: value = error[j] ? -osd_knobs::pick(0, 40) : osd_knobs::pick(20, 127);
+        2: value = error[j] ? osd_knobs::pick(0, 30) : osd_knobs::pick(-10, 127);
+        3: value = osd_knobs::pick(0, 3) == 0 ? -128 : (error[j] ? -20 : 20);
+        default: value = osd_knobs::pick(-6, 6);
+      endcase
+      if (j >= t.n) value = $urandom;
+      values[j] = value;
+    end
+    beats.delete();
+    for (int b = 0; b < t.syndrome_beats(); b++) begin
+      bit [63:0] word;
+      for (int i = 0; i < 64; i++) word[i] = syndrome[64*b + i];
+      beats.push_back(word);
+    end
+    for (int b = 0; b < t.soft_beats(); b++) begin
+      bit [63:0] word;
+      for (int i = 0; i < 8; i++) word[8*i +: 8] = values[8*b + i];
+      beats.push_back(word);
+    end
+  endfunction
+
+  static function void random_settings(output int threshold, output int limit, output int lambda);
+    threshold = osd_knobs::pick(0, 3) == 0 ? osd_knobs::pick(0, 127) : 127;
+    case (osd_knobs::pick(0, 9))
+      0: limit = C_MAX;
+      1: limit = osd_knobs::pick(1, 8);
+      2: limit = osd_knobs::pick(0, 1) ? 0 : osd_knobs::pick(C_MAX + 1, 255);
+      default: limit = osd_knobs::pick(1, C_MAX);
+    endcase
+    case (osd_knobs::pick(0, 9))
+      0: lambda = 0;
+      1: lambda = 8;
+      2: lambda = 16;
+      3: lambda = osd_knobs::pick(17, 31);
+      default: lambda = osd_knobs::pick(0, 16);
+    endcase
+    if (osd_knobs::pick(0, 9) == 0 && lambda > 16) lambda = 16;
+  endfunction
+endclass
+
+class osd_tests;
+  osd_env env;
+  virtual osd_ctl_if ctl;
+
+  function new(osd_env env, virtual osd_ctl_if ctl);
+    this.env = env;
+    this.ctl = ctl;
+  endfunction
+
+  task automatic jobs_on(osd_table t, int count, bit keep_settings = 0);
+    for (int k = 0; k < count; k++) begin
+      bit [63:0] beats[$];
+      int threshold, limit, lambda;
+      if (!keep_settings && osd_knobs::pick(0, 2) == 0) begin
+        osd_gen::random_settings(threshold, limit, lambda);
+        env.set_settings(threshold, limit, lambda);
+      end
+      osd_gen::random_job(t, osd_knobs::pick(0, 4), beats);
+      env.send(env.make_job(beats));
+      while (env.source.jobs.num() > 2) @(posedge ctl.clk);
+    end
+  endtask
+
+  task automatic smoke();
+    osd_table t = osd_gen::random_table(61, 29, 5, 2);
+    env.load_and_commit(t);
+    env.set_settings(127, C_MAX, 8);
+    jobs_on(t, 20, 1);
+    env.drain();
+    env.check_counters();
+  endtask
+
+  // largest table first, so later tables leave old pad content behind
+  task automatic random_tables(int tables, int jobs);
+    env.knobs.ready_pct = 80;
+    for (int k = 0; k < tables; k++) begin
+      int n = k == 0 ? N_MAX - osd_knobs::pick(0, 3) : osd_knobs::pick(1, N_MAX / (k + 1));
+      int m = k == 0 ? M_MAX - osd_knobs::pick(0, 5) : osd_knobs::pick(1, M_MAX / (k + 1));
+      osd_table t = osd_gen::random_table(n, m, osd_knobs::pick(1, WEIGHT_MAX), osd_knobs::pick(0, 9));
+      env.load_and_commit(t);
+      osd_log::info($sformatf("table %0d: N %0d M %0d E %0d", k, t.n, t.m, t.e));
+      if (env.sb.state == TABLE_COMMITTED) jobs_on(t, jobs);
+      env.drain();
+    end
+    env.check_counters();
+  endtask
+
+  task automatic cases(string name);
+    string path = {"dv/tests/cases/", name, ".txt"};
+    int fd = $fopen(path, "r");
+    string word;
+    int n, m, e, count, shots, bp_failures, bp_logical;
+    int commit_codes[4];
+    osd_table t = new();
+    int resolved[3], exact[3], wrong[3], bp_jobs, compared;
+    if (fd == 0) begin
+      osd_log::error($sformatf("case file %s is missing", path));
+      return;
+    end
+    do void'($fscanf(fd, "%s", word)); while (word != "osd" && !$feof(fd));
+    void'($fscanf(fd, "%d %d %d %d", n, m, e, count));
+    void'($fscanf(fd, "%s %d %d %d", word, shots, bp_failures, bp_logical));
+    void'($fscanf(fd, "%s %d %d %d %d", word, commit_codes[0], commit_codes[1], commit_codes[2], commit_codes[3]));
+    void'($fscanf(fd, "%s", word));
+    for (int j = 0; j <= n; j++) void'($fscanf(fd, "%d", t.ptr[j]));
+    void'($fscanf(fd, "%s", word));
+    for (int k = 0; k < e; k++) void'($fscanf(fd, "%d", t.chk[k]));
+    t.n = n;
+    t.m = m;
+    t.e = e;
+    env.knobs.ready_pct = 90;
+    env.load_and_commit(t);
+    if (env.sb.committed.error_code != commit_codes[BUILD == "large" ? 0 : 2])
+      osd_log::error($sformatf("%s: commit code 0x%02h, the file gives 0x%02h", name, env.sb.committed.error_code,
+                               commit_codes[BUILD == "large" ? 0 : 2]));
+    for (int k = 0; k < count; k++) begin
+      int index, source, runs;
+      bit [63:0] beats[$];
+      bit [63:0] truth[$];
+      bit [63:0] word64;
+      void'($fscanf(fd, "%s %d %d %s", word, index, source, word));
+      if (word != "s") begin
+        osd_log::error($sformatf("%s: bad job %0d", name, k));
+        break;
+      end
+      for (int b = 0; b < (m + 63) / 64; b++) begin
+        void'($fscanf(fd, "%h", word64));
+        beats.push_back(word64);
+      end
+      void'($fscanf(fd, "%s", word));
+      for (int b = 0; b < (n + 7) / 8; b++) begin
+        void'($fscanf(fd, "%h", word64));
+        beats.push_back(word64);
+      end
+      void'($fscanf(fd, "%s", word));
+      for (int b = 0; b < (n + 63) / 64; b++) begin
+        void'($fscanf(fd, "%h", word64));
+        truth.push_back(word64);
+      end
+      void'($fscanf(fd, "%s %d", word, runs));
+      if (source == 1) bp_jobs++;
+      for (int r = 0; r < runs; r++) begin
+        int threshold, limit, lambda;
+        int fields[2][12];
+        bit [63:0] corrections[2][$];
+        osd_job job;
+        osd_result mine;
+        int b_index = BUILD == "large" ? 0 : 1;
+        void'($fscanf(fd, "%s %d %d %d", word, threshold, limit, lambda));
+        for (int b = 0; b < 2; b++) begin
+          void'($fscanf(fd, "%s", word));
+          for (int f = 0; f < 12; f++) void'($fscanf(fd, "%d", fields[b][f]));
+          void'($fscanf(fd, "%s", word));
+          for (int w = 0; w < (n + 63) / 64; w++) begin
+            void'($fscanf(fd, "%h", word64));
+            corrections[b].push_back(word64);
+          end
+        end
+
+        // the model against the other reference
+        job = env.make_job(beats);
+        job.settings = new();
+        job.settings.threshold = threshold;
+        job.settings.column_limit = limit;
+        job.settings.lambda = lambda;
+        job.table_state = env.sb.table_now();
+        mine = env.sb.model.run(job);
+        begin
+          int theirs[12] = fields[b_index];
+          int ours[12] = '{mine.status, mine.error_code, mine.candidate, mine.cost, mine.columns_used, mine.rank,
+                           mine.rows, mine.list_length, mine.candidates, mine.eligible, mine.order, mine.bound};
+          bit same = ours == theirs;
+          if (mine.has_correction) begin
+            foreach (mine.correction[w]) if (mine.correction[w] != corrections[b_index][w]) same = 0;
+          end else
+            for (int w = 0; w < corrections[b_index].size(); w++) if (corrections[b_index][w] != 0) same = 0;
+          compared++;
+          if (!same)
+            osd_log::error($sformatf("%s job %0d run %0d: model %s, Python reference %p", name, k, r, mine.show(), theirs));
+        end
+
+        // figures of the plain-BP failures
+        if (source == 1 && limit == 64) begin
+          int slot = lambda == 0 ? 0 : (lambda == 8 ? 1 : 2);
+          if (mine.status == ST_SUCCESS) begin
+            bit same_error = 1;
+            resolved[slot]++;
+            foreach (truth[w]) if (truth[w] != mine.correction[w]) same_error = 0;
+            if (same_error) exact[slot]++;
+            else wrong[slot]++;
+          end
+        end
+
+        env.set_settings(threshold, limit, lambda);
+        begin
+          int sent = env.source.sent;
+          env.send(job);
+          while (env.source.sent == sent) @(posedge ctl.clk);
+        end
+      end
+    end
+    $fclose(fd);
+    env.drain();
+    osd_log::info($sformatf("%s: %0d runs compared with the Python reference", name, compared));
+    if (compared == 0) osd_log::error($sformatf("%s: no run read", name));
+    if (bp_jobs > 0)
+      $display("FIGURES %s build %s shots %0d bp_fail %0d bp_logical %0d osd0 %0d/%0d cs8 %0d/%0d cs16 %0d/%0d exact %0d %0d %0d ler_bp %.5f ler_bound_osd0 %.5f ler_bound_cs8 %.5f ler_bound_cs16 %.5f",
+               name, BUILD, shots, bp_failures, bp_logical, resolved[0], bp_jobs, resolved[1], bp_jobs,
+               resolved[2], bp_jobs, exact[0], exact[1], exact[2], real'(bp_failures + bp_logical) / shots,
+               real'(bp_logical + bp_jobs - exact[0]) / shots, real'(bp_logical + bp_jobs - exact[1]) / shots,
+               real'(bp_logical + bp_jobs - exact[2]) / shots);
+    env.check_counters();
+  endtask
+
+  task automatic reset(int cycles);
+    @(posedge ctl.clk);
+    ctl.rst_n <= 0;
+    repeat (cycles) @(posedge ctl.clk);
+    env.idle();
+    ctl.rst_n <= 1;
+  endtask
+
+  task automatic job_now(osd_table t, int kind = 1);
+    bit [63:0] beats[$];
+    osd_gen::random_job(t, kind, beats);
+    env.send(env.make_job(beats));
+  endtask
+
+  task automatic wait_sent(int count);
+    while (env.source.sent < count) @(posedge ctl.clk);
+  endtask
+
+  function osd_table full_table();
+    osd_table t = new();
+    bit used[] = new[M_MAX];
+    for (int j = 0; j < N_MAX; j++) begin
+      t.ptr[j] = 4 * j;
+      foreach (used[c]) used[c] = 0;
+      for (int k = 0; k < 4; k++) begin
+        int c;
+        do c = osd_knobs::pick(0, M_MAX - 1); while (used[c]);
+        used[c] = 1;
+        t.chk[4*j + k] = c;
+      end
+    end
+    t.ptr[N_MAX] = E_MAX;
+    t.n = N_MAX;
+    t.m = M_MAX;
+    t.e = E_MAX;
+    return t;
+  endfunction
+
+  task automatic commit_dims();
+    osd_table t = full_table();
+    int values_n[] = '{0, N_MAX, N_MAX + 1, N_MAX + 9, 16'hFFFF};
+    int values_m[] = '{0, M_MAX, M_MAX + 1, M_MAX + 70, 16'hFFFF};
+    int values_e[] = '{0, E_MAX, E_MAX + 1, E_MAX + 100, 16'hFFFF};
+    env.set_settings(127, C_MAX, 4);
+    env.load_and_commit(t);
+    jobs_on(t, 3, 1);
+    env.drain();
+    foreach (values_n[i]) begin
+      env.commit(values_n[i], M_MAX, E_MAX);
+      job_now(t);
+    end
+    foreach (values_m[i]) begin
+      env.commit(N_MAX, values_m[i], E_MAX);
+      job_now(t);
+    end
+    foreach (values_e[i]) begin
+      env.commit(N_MAX, M_MAX, values_e[i]);
+      job_now(t);
+    end
+    env.drain();
+    env.commit(N_MAX, M_MAX, E_MAX);
+    jobs_on(t, 2, 1);
+    env.drain();
+    env.check_counters();
+  endtask
+
+  // one table per fault code, each followed by a job that carries the code
+  task automatic commit_faults();
+    osd_table good = osd_gen::random_table(45, 40, 8, 3);
+    env.set_settings(127, C_MAX, 8);
+    for (int fault = 0; fault < 7; fault++) begin
+      osd_table t = osd_gen::random_table(45, 40, 8, 3);
+      int table_e = t.e;
+      int j;
+      do j = osd_knobs::pick(0, t.n - 2); while (t.weight(j) < 2);
+      case (fault)
+        0: t.ptr[j+1] = t.ptr[j] - 1;
+        1: t.ptr[j+1] = t.e + 1;
+        2: table_e = t.e + 1;
+        3: t.chk[t.ptr[j] + 1] = osd_knobs::pick(0, 1) ? t.m : 16'hFFFF;
+        4: t.chk[t.ptr[j] + 1] = t.chk[t.ptr[j]];
+        5: begin
+          t = osd_gen::random_table(45, 40, 8, 3);
+          for (int k = 0; k < 17; k++) t.chk[t.e + k] = k;
+          t.ptr[t.n] = t.e + 17;
+          t.e += 17;
+          table_e = t.e;
+          if (osd_knobs::pick(0, 1)) begin
+            t.ptr[t.n] = t.e - 1;
+            t.e -= 1;
+            table_e = t.e;
+          end
+        end
+        default: t.ptr[0] = t.ptr[1] + 1;
+      endcase
+      env.load_table(t);
+      env.commit(t.n, t.m, table_e);
+      osd_log::info($sformatf("fault %0d: code 0x%02h at %0d", fault, env.sb.committed.error_code, env.sb.committed.error_loc));
+      job_now(t);
+      env.drain();
+    end
+
+    // refused while a job is in the block, table beats refused too
+    env.load_and_commit(good);
+    env.knobs.ready_pct = 0;
+    env.knobs.max_stall = 0;
+    job_now(good);
+    while (env.sb.in_block == 0) @(posedge ctl.clk);
+    osd_log::info("commit request with a job in the block");
+    env.write_reg(REG_CONTROL, 32'h1);
+    if (!env.sb.refused_flag) osd_log::error("commit request during a job was not judged refused by the scoreboard");
+    env.load_table(good, 0);
+    begin
+      bit [31:0] value;
+      env.read_reg(REG_TABLE_STATUS, value);
+    end
+    env.knobs.ready_pct = 100;
+    env.drain();
+    env.commit(good.n, good.m, good.e);
+    osd_log::info("table beats while the pass runs");
+
+    // table beats while the pass runs
+    begin
+      osd_table big = full_table();
+      bit [31:0] status, location;
+      bit [1:0] resp;
+      bit [63:0] data[$];
+      bit [7:0] strb[$];
+      env.load_table(big);
+      env.write_reg(REG_TABLE_N, N_MAX);
+      env.write_reg(REG_TABLE_M, M_MAX);
+      env.write_reg(REG_TABLE_E, E_MAX);
+      env.write_reg(REG_CONTROL, 32'h3);
+      osd_log::info("commit and abort requested");
+      data.push_back(64'h0);
+      strb.push_back(8'h00);
+      env.axi.write(20'h10000, data, strb, resp);
+      if (resp != 2'b10) osd_log::error("table beat during the check pass was not refused");
+      osd_log::info("table beat answered");
+      env.write_reg(REG_CONTROL, 32'h1);
+      for (int guard = 0; guard < 5000; guard++) begin
+        env.read_reg(REG_TABLE_STATUS, status);
+        if (status[1:0] != TABLE_CHECKING) break;
+      end
+      env.read_reg(REG_TABLE_ERR_LOC, location);
+      env.sb.pass_ended(status, location, ctl.cycle);
+      osd_log::info("check pass ended");
+      jobs_on(big, 2, 1);
+      osd_log::info("jobs queued");
+      env.drain();
+    end
+    osd_log::info("rewrite after commit");
+
+    // rewrite after commit, one beat without strobes, then a job
+    env.load_and_commit(good);
+    begin
+      bit [1:0] resp;
+      bit [63:0] data[$];
+      bit [7:0] strb[$];
+      data.push_back(64'h0);
+      strb.push_back(8'h00);
+      env.axi.write(20'h00000, data, strb, resp);
+    end
+    job_now(good);
+    env.drain();
+
+    osd_log::info("bursts");
+    // a read burst, bursts of the wrong kind, and addresses out of the regions
+    env.axi.read(20'h00000, 5, 4'h3);
+    env.axi.read(20'h10008, 1, 4'h9);
+    begin
+      bit [1:0] resp;
+      bit [63:0] data[$];
+      bit [7:0] strb[$];
+      data = '{64'h1, 64'h2};
+      strb = '{8'hff, 8'hff};
+      env.axi.write(20'h00000, data, strb, resp, 3'd2, 2'd1, 4'h5);
+      env.axi.write(20'h00000, data, strb, resp, 3'd3, 2'd0, 4'h6);
+      env.axi.write(20'h00000, data, strb, resp, 3'd3, 2'd2, 4'h7);
+      env.axi.write(20'(2 * N_MAX + 8), data, strb, resp);
+      env.axi.write(20'h08000, data, strb, resp);
+      env.axi.write(20'(20'h10000 + 2 * E_MAX - 8), data, strb, resp);
+    end
+    env.load_and_commit(good);
+    job_now(good);
+    env.drain();
+    registers();
+    env.check_counters();
+  endtask
+
+  // register map, unmapped offsets and the counter clear
+  task automatic registers();
+    bit [31:0] value;
+    bit [1:0] resp;
+    for (int offset = 0; offset < 12'h080; offset += 4) env.axil.read(offset[11:0], value, resp);
+    env.axil.read(12'hFFC, value, resp);
+    env.axil.read(12'h03D, value, resp);
+    env.axil.write(12'h050, 32'h1, resp);
+    env.axil.write(12'hFF0, 32'h1, resp);
+    env.axil.write(REG_ID, 32'h1, resp);
+    env.axil.write(REG_STATUS, 32'hffff, resp);
+    env.axil.write(REG_IRQ_ENABLE, 32'hffffffff, resp);
+    env.axil.read(REG_IRQ_ENABLE, value, resp);
+    env.check_counters();
+    env.axil.write(REG_IRQ_STATUS, 32'h5, resp);
+    env.check_counters();
+    env.axil.write(REG_CNT_CLEAR, 32'h0, resp);
+    env.check_counters();
+    env.axil.write(REG_IRQ_STATUS, 32'hf, resp);
+    env.axil.write(REG_IRQ_ENABLE, 32'h0, resp);
+    env.check_counters();
+  endtask
+
+  // used columns of weight 16 from offsets 1 mod 4, every h = 1
+  task automatic bound_worst();
+    for (int variant = 0; variant < 3; variant++) begin
+      osd_table t = new();
+      int rows = variant == 0 ? R_MAX : (variant == 1 ? C_MAX - 20 : R_MAX - 3);
+      int rest = (E_MAX - 1 - WEIGHT_MAX * C_MAX) / (N_MAX - C_MAX);
+      int e = 1;
+      bit used[] = new[M_MAX];
+      bit x[] = new[N_MAX];
+      bit syndrome[] = new[M_MAX];
+      bit [63:0] beats[$];
+      if (rest > WEIGHT_MAX) rest = WEIGHT_MAX;
+      t.chk[0] = 16'hFFFF;
+      for (int j = 0; j < N_MAX; j++) begin
+        int w = j < C_MAX ? WEIGHT_MAX : rest;
+        int span = j < C_MAX ? rows : M_MAX;
+        t.ptr[j] = e;
+        foreach (used[c]) used[c] = 0;
+        for (int k = 0; k < w; k++) begin
+          int c;
+          do c = osd_knobs::pick(0, span - 1); while (used[c]);
+          used[c] = 1;
+          t.chk[e++] = c;
+        end
+      end
+      t.ptr[N_MAX] = e;
+      t.n = N_MAX;
+      t.m = M_MAX;
+      t.e = e;
+      env.load_and_commit(t);
+      env.set_settings(127, C_MAX, 16);
+      for (int shot = 0; shot < 3; shot++) begin
+        foreach (syndrome[c]) syndrome[c] = 0;
+        for (int j = 0; j < N_MAX; j++) begin
+          x[j] = j >= C_MAX ? 1'b1 : (shot == 0 ? 1'b0 : 1'(osd_knobs::pick(0, 1)));
+          if (x[j]) for (int k = t.ptr[j]; k < t.ptr[j+1]; k++) syndrome[t.chk[k]] ^= 1'b1;
+        end
+        beats.delete();
+        for (int b = 0; b < M_MAX / 64; b++) begin
+          bit [63:0] word;
+          for (int i = 0; i < 64; i++) word[i] = syndrome[64*b + i];
+          beats.push_back(word);
+        end
+        for (int b = 0; b < N_MAX / 8; b++) begin
+          bit [63:0] word;
+          for (int i = 0; i < 8; i++) begin
+            int j = 8 * b + i;
+            bit [7:0] value = j < C_MAX ? 8'(-osd_knobs::pick(1, 3)) : 8'(-osd_knobs::pick(100, 128));
+            word[8*i +: 8] = value;
+          end
+          beats.push_back(word);
+        end
+        env.send(env.make_job(beats));
+      end
+      env.drain();
+    end
+    env.check_counters();
+  endtask
+endclass
