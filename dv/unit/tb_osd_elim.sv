@@ -436,6 +436,9 @@ module tb_osd_elim;
   int     last_outcome;
   int     held_cycles_checked = 0;
   int     positions_checked = 0;
+  int     least_build_margin = 1 << 30;
+  int     least_total_margin = 1 << 30;
+  int     least_elim_margin = 1 << 30;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -523,6 +526,11 @@ module tb_osd_elim;
     if (exp_outcome != `CHV_OSD_ELIM_UNCOVERED && rank !== C_W'(exp_rank)) begin
       $display("ERROR rank %0d, expected %0d (C_u %0d, R %0d)", rank, exp_rank, exp_cu, exp_rows);
       errors++;
+    end
+    if (exp_outcome == `CHV_OSD_ELIM_UNCOVERED) begin
+      if (bound - duration < least_build_margin) least_build_margin = bound - duration;
+    end else if (bound - duration < least_total_margin) begin
+      least_total_margin = bound - duration;
     end
     if (duration > bound) begin
       $display("ERROR build and elimination took %0d cycles, bound %0d (build %0d, elimination %0d)",
@@ -772,6 +780,9 @@ module tb_osd_elim;
     full_cycles = last_duration;
     if (exp_outcome != `CHV_OSD_ELIM_UNCOVERED) begin
       hit_elim_pairs++;
+      if (elim_term - (full_cycles - build_cycles) < least_elim_margin) begin
+        least_elim_margin = elim_term - (full_cycles - build_cycles);
+      end
       if (full_cycles - build_cycles > elim_term) begin
         $display("ERROR elimination took %0d cycles after a build of %0d, bound %0d (C_u %0d)",
                  full_cycles - build_cycles, build_cycles, elim_term, exp_cu);
@@ -864,6 +875,8 @@ module tb_osd_elim;
 
     $display("jobs %0d, held cycles checked %0d, array positions %0d", jobs_run, held_cycles_checked,
              positions_checked);
+    $display("least cycles left under the bound: build %0d, build and elimination %0d, elimination %0d",
+             least_build_margin, least_total_margin, least_elim_margin);
     $display("overflow %0d (a later column fits %0d), uncovered %0d (by the overflow column %0d), unsolvable %0d",
              hit_overflow, hit_later_fits, hit_uncovered, hit_rollback_uncovered, hit_unsolvable);
     $display("rank deficient %0d, full rank %0d, R_MAX rows %0d, C_MAX columns %0d, weight 0 %0d, weight 16 %0d",
