@@ -48,7 +48,7 @@ class osd_axil_master;
         wait_cycles(osd_knobs::pick(0, knobs.axil_delay));
         vif.awaddr <= addr;
         vif.awvalid <= 1;
-        do @(posedge vif.clk); while (!(vif.awready && ctl.rst_n) && ctl.resets == epoch);
+        do @(posedge vif.clk); while (!(vif.awvalid && vif.awready && ctl.rst_n) && ctl.resets == epoch);
         vif.awvalid <= 0;
       end
       begin
@@ -56,13 +56,13 @@ class osd_axil_master;
         vif.wdata <= data;
         vif.wstrb <= 4'hf;
         vif.wvalid <= 1;
-        do @(posedge vif.clk); while (!(vif.wready && ctl.rst_n) && ctl.resets == epoch);
+        do @(posedge vif.clk); while (!(vif.wvalid && vif.wready && ctl.rst_n) && ctl.resets == epoch);
         vif.wvalid <= 0;
       end
     join
     if (ctl.resets == epoch) wait_cycles(osd_knobs::pick(0, knobs.axil_delay));
     vif.bready <= 1;
-    do @(posedge vif.clk); while (!(vif.bvalid && ctl.rst_n) && ctl.resets == epoch);
+    do @(posedge vif.clk); while (!(vif.bready && vif.bvalid && ctl.rst_n) && ctl.resets == epoch);
     resp = vif.bresp;
     vif.bready <= 0;
     lock.put();
@@ -75,11 +75,11 @@ class osd_axil_master;
     wait_cycles(osd_knobs::pick(0, knobs.axil_delay));
     vif.araddr <= addr;
     vif.arvalid <= 1;
-    do @(posedge vif.clk); while (!(vif.arready && ctl.rst_n) && ctl.resets == epoch);
+    do @(posedge vif.clk); while (!(vif.arvalid && vif.arready && ctl.rst_n) && ctl.resets == epoch);
     vif.arvalid <= 0;
     if (ctl.resets == epoch) wait_cycles(osd_knobs::pick(0, knobs.axil_delay));
     vif.rready <= 1;
-    do @(posedge vif.clk); while (!(vif.rvalid && ctl.rst_n) && ctl.resets == epoch);
+    do @(posedge vif.clk); while (!(vif.rready && vif.rvalid && ctl.rst_n) && ctl.resets == epoch);
     data = vif.rdata;
     resp = vif.rresp;
     vif.rready <= 0;
@@ -138,22 +138,23 @@ class osd_axi_master;
     vif.awsize <= size;
     vif.awburst <= burst;
     vif.awvalid <= 1;
-    do @(posedge vif.clk); while (!(vif.awready && ctl.rst_n) && ctl.resets == epoch);
+    do @(posedge vif.clk); while (!(vif.awvalid && vif.awready && ctl.rst_n) && ctl.resets == epoch);
     vif.awvalid <= 0;
     if (ctl.resets != epoch) data.delete();
     foreach (data[i]) begin
       gap();
+      if (ctl.resets != epoch) break;
       vif.wdata <= data[i];
       vif.wstrb <= strb[i];
       vif.wlast <= i == data.size() - 1;
       vif.wvalid <= 1;
-      do @(posedge vif.clk); while (!(vif.wready && ctl.rst_n) && ctl.resets == epoch);
+      do @(posedge vif.clk); while (!(vif.wvalid && vif.wready && ctl.rst_n) && ctl.resets == epoch);
       vif.wvalid <= 0;
       vif.wlast <= 0;
       if (ctl.resets != epoch) break;
     end
     vif.bready <= 1;
-    do @(posedge vif.clk); while (!(vif.bvalid && ctl.rst_n) && ctl.resets == epoch);
+    do @(posedge vif.clk); while (!(vif.bready && vif.bvalid && ctl.rst_n) && ctl.resets == epoch);
     resp = vif.bresp;
     if (ctl.resets == epoch && vif.bid != id) osd_log::error($sformatf("s_axi bid %0d for awid %0d", vif.bid, id));
     vif.bready <= 0;
@@ -172,7 +173,7 @@ class osd_axi_master;
     vif.arsize <= 3;
     vif.arburst <= 1;
     vif.arvalid <= 1;
-    do @(posedge vif.clk); while (!(vif.arready && ctl.rst_n) && ctl.resets == epoch);
+    do @(posedge vif.clk); while (!(vif.arvalid && vif.arready && ctl.rst_n) && ctl.resets == epoch);
     vif.arvalid <= 0;
     if (ctl.resets != epoch) beats = 0;
     for (int i = 0; i < beats; i++) begin
@@ -216,11 +217,12 @@ class osd_stream_source;
     int epoch = ctl.resets;
     for (int i = 0; i < job.beats.size(); i++) begin
       while (osd_knobs::pick(0, 99) < knobs.gap_pct) @(posedge vif.clk);
+      if (ctl.resets != epoch) break;
       vif.tdata <= job.beats[i];
       vif.tuser <= i == 0 ? job.tag : job.users[i];
       vif.tlast <= i == job.beats.size() - 1;
       vif.tvalid <= 1;
-      do @(posedge vif.clk); while (!(vif.tready && ctl.rst_n) && ctl.resets == epoch);
+      do @(posedge vif.clk); while (!(vif.tvalid && vif.tready && ctl.rst_n) && ctl.resets == epoch);
       if (ctl.resets != epoch) break;
       vif.tvalid <= 0;
     end

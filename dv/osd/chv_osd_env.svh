@@ -67,6 +67,10 @@ class osd_scoreboard;
   int last_take;
   int last_header;
   int abort_points[7];
+  int natural_duration = -1;
+  int ready_drops;
+  int least_slack = 1 << 30;
+  string least_slack_job;
 
   // coverage samples
   int cov_status, cov_error, cov_lambda, cov_order, cov_list, cov_used, cov_deficiency;
@@ -344,6 +348,9 @@ class osd_scoreboard;
   endfunction
 
   function void sample_s_axis(int cycle);
+    if (incoming != null && !s_axis.tready && ready_drops++ < 5)
+      osd_log::error($sformatf("s_axis_tready low within the packet of tag %0d in cycle %0d, %0d beats taken",
+                               incoming.job.tag, cycle, incoming.job.beats.size()));
     if (!(s_axis.tvalid && s_axis.tready)) begin
       if (s_axis.tvalid && !s_axis.tready && incoming == null && in_block >= 2) both_full++;
       return;
@@ -457,13 +464,20 @@ class osd_scoreboard;
         end
     while (aborts.size() > 0 && aborts[0] < header_cycle) begin
       int point = aborts[0];
+      int natural_header = natural_duration >= 0 ? take + natural_duration : header_cycle;
       if (want.status == ST_REJECTED) cov_abort_point = 5;
       else if (point < take) cov_abort_point = point <= last_out_cycle ? 4 : (point >= entry.first_cycle ? 6 : 0);
       else if (point == take) cov_abort_point = 1;
-      else if (point == header_cycle - 1) cov_abort_point = 3;
+      else if (point == natural_header - 1) cov_abort_point = 3;
       else cov_abort_point = 2;
       abort_points[cov_abort_point]++;
       event_cg.sample();
+      if (point >= take && (expected.size() > 0 && expected[0].first_cycle <= point ||
+                            incoming != null && incoming.first_cycle <= point)) begin
+        cov_abort_point = 6;
+        abort_points[6]++;
+        event_cg.sample();
+      end
       void'(aborts.pop_front());
     end
     last_take = take;
@@ -479,6 +493,10 @@ class osd_scoreboard;
     check_packet(want, entry, where);
 
     elapsed = cycle - take - stall_cycles;
+    if (bound - elapsed < least_slack) begin
+      least_slack = bound - elapsed;
+      least_slack_job = $sformatf("%s, %0d of %0d cycles", where, elapsed, bound);
+    end
     if (elapsed > bound)
       osd_log::error($sformatf("%s: result took %0d cycles, bound %0d (%s)", where, elapsed, bound, want.show()));
     if (header_cycle < take)

@@ -155,7 +155,8 @@ class osd_tests;
     t.m = m;
     t.e = e;
     env.knobs.ready_pct = 90;
-    env.load_and_commit(t);
+    env.load_table(t, n <= N_MAX && e <= E_MAX);
+    env.commit(n, m, e);
     if (env.sb.committed.error_code != commit_codes[BUILD == "large" ? 0 : 2])
       osd_log::error($sformatf("%s: commit code 0x%02h, the file gives 0x%02h", name, env.sb.committed.error_code,
                                commit_codes[BUILD == "large" ? 0 : 2]));
@@ -262,7 +263,6 @@ class osd_tests;
     @(posedge ctl.clk);
     ctl.rst_n <= 0;
     repeat (cycles) @(posedge ctl.clk);
-    env.idle();
     ctl.rst_n <= 1;
   endtask
 
@@ -527,6 +527,261 @@ class osd_tests;
       end
       env.drain();
     end
+    env.check_counters();
+  endtask
+
+  // find a job of the wanted status by the model, under the given settings
+  function bit find_job(osd_table t, int status, int threshold, int limit, int lambda, int rows_below,
+                        output bit [63:0] beats[$], output int rows);
+    osd_job job = new();
+    job.settings = new();
+    job.settings.threshold = threshold;
+    job.settings.column_limit = limit;
+    job.settings.lambda = lambda;
+    job.table_state = env.sb.table_now();
+    for (int attempt = 0; attempt < 400; attempt++) begin
+      osd_result res;
+      osd_gen::random_job(t, attempt % 5, job.beats);
+      res = env.sb.model.run(job);
+      if (res.status == status && res.rows < rows_below) begin
+        beats = job.beats;
+        rows = res.rows;
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // a solvable job with fewer rows right after a failed one
+  task automatic after_fail();
+    osd_table t = osd_gen::random_table(150, 90, 6, 1);
+    int found[2];
+    env.load_and_commit(t);
+    for (int round = 0; round < 12; round++) begin
+      bit [63:0] first[$];
+      bit [63:0] second[$];
+      int rows_first, rows_second;
+      int status = round % 2 ? ST_UNCOVERED : ST_UNSOLVABLE;
+      if (!find_job(t, status, 127, C_MAX, 8, R_MAX + 1, first, rows_first)) continue;
+      if (!find_job(t, ST_SUCCESS, 127, osd_knobs::pick(8, 40), 8, rows_first, second, rows_second)) continue;
+      found[round % 2]++;
+      env.set_settings(127, C_MAX, 8);
+      begin
+        int sent = env.source.sent;
+        env.send(env.make_job(first));
+        while (env.source.sent == sent) @(posedge ctl.clk);
+      end
+      begin
+        osd_job job = env.make_job(second);
+        osd_result res;
+        env.set_settings(127, 8, 8);
+        env.send(job);
+      end
+      env.drain();
+    end
+    if (found[0] == 0 || found[1] == 0)
+      osd_log::error($sformatf("pairs not found: %0d after unsolvable, %0d after uncovered", found[0], found[1]));
+    env.check_counters();
+  endtask
+
+  // cycles from a CONTROL write's issue to its perform cycle
+  task automatic write_latency(output int latency);
+    int issued = ctl.cycle;
+    env.write_reg(REG_IRQ_ENABLE, 32'h0);
+    latency = env.sb.last_perform - issued;
+  endtask
+
+  task automatic abort_at(int cycle, int latency);
+    while (ctl.cycle < cycle - latency) @(posedge ctl.clk);
+    env.write_reg(REG_CONTROL, 32'h2);
+  endtask
+
+  task automatic check_abort_status(bit took);
+    bit [31:0] value;
+    env.read_reg(REG_STATUS, value);
+    if (value[8] !== took) osd_log::error($sformatf("STATUS bit 8 %b, the last abort %s", value[8], took ? "took effect" : "had no effect"));
+  endtask
+
+  task automatic abort();
+    osd_table t = osd_gen::random_table(300, 150, 8, 1);
+    bit [63:0] beats[$];
+    int rows, latency, duration, took;
+    int offsets[$];
+    env.knobs.axil_delay = 0;
+    env.knobs.gap_pct = 0;
+    env.load_and_commit(t);
+    env.set_settings(127, C_MAX, 16);
+    if (!find_job(t, ST_SUCCESS, 127, C_MAX, 16, R_MAX + 1, beats, rows)) begin
+      osd_log::error("no solvable job found for the abort test");
+      return;
+    end
+
+    // while idle
+    env.write_reg(REG_CONTROL, 32'h2);
+    check_abort_status(0);
+
+    // learn the job's length, then aim at each phase
+    env.send(env.make_job(beats));
+    env.drain();
+    duration = env.sb.last_header - env.sb.last_take;
+    write_latency(latency);
+    env.sb.natural_duration = duration;
+    osd_log::info($sformatf("header %0d cycles after the take, write latency %0d", duration, latency));
+    for (int d = -2; d <= 3; d++) offsets.push_back(d);
+    for (int d = 8; d < duration - 4; d += (duration / 9 > 1 ? duration / 9 : 1)) offsets.push_back(d);
+    for (int d = duration - 3; d <= duration + 6; d++) offsets.push_back(d);
+    foreach (offsets[i]) begin
+      int take;
+      int took_before = env.sb.aborts_took;
+      bit stall = offsets[i] > duration;
+      env.knobs.ready_pct = stall ? 30 : 100;
+      env.send(env.make_job(beats));
+      while (env.sb.incoming == null) @(posedge ctl.clk);
+      take = env.sb.incoming.first_cycle + beats.size();
+      if (env.sb.last_out_cycle + 1 > take) take = env.sb.last_out_cycle + 1;
+      if (take < CLEAR_CYCLES) take = CLEAR_CYCLES;
+      abort_at(take + offsets[i], latency);
+      env.drain();
+      check_abort_status(env.sb.aborts_took != took_before);
+    end
+    env.knobs.ready_pct = 100;
+
+    // a rejected job, and a job waiting in a buffer
+    env.set_settings(127, 0, 0);
+    env.send(env.make_job(beats));
+    while (env.sb.expected.size() == 0) @(posedge ctl.clk);
+    env.write_reg(REG_CONTROL, 32'h2);
+    env.drain();
+    check_abort_status(0);
+    env.set_settings(127, C_MAX, 16);
+    env.send(env.make_job(beats));
+    env.send(env.make_job(beats));
+    while (env.sb.expected.size() < 2) @(posedge ctl.clk);
+    env.write_reg(REG_CONTROL, 32'h2);
+    env.drain();
+    env.write_reg(REG_CONTROL, 32'h2);
+    check_abort_status(0);
+    env.send(env.make_job(beats));
+    env.drain();
+
+    osd_log::info($sformatf("abort points: idle %0d, take %0d, core %0d, before header %0d, result %0d, rejected %0d, buffered %0d, took effect %0d",
+                            env.sb.abort_points[0], env.sb.abort_points[1], env.sb.abort_points[2], env.sb.abort_points[3],
+                            env.sb.abort_points[4], env.sb.abort_points[5], env.sb.abort_points[6], env.sb.aborts_took));
+    for (int point = 1; point < 7; point++)
+      if (env.sb.abort_points[point] == 0) osd_log::error($sformatf("abort point %0d never reached", point));
+    env.check_counters();
+  endtask
+
+  // jobs from the first cycles after reset, on checks spread over the whole map
+  task automatic reset_start();
+    osd_table t = osd_gen::random_table(40, M_MAX - 3, 12, 2);
+    env.load_and_commit(t);
+    env.set_settings(127, C_MAX, 8);
+    jobs_on(t, 4, 1);
+    env.drain();
+    for (int round = 0; round < 4; round++) begin
+      reset(osd_knobs::pick(1, 6));
+      fork
+        begin
+          bit [31:0] value;
+          env.read_reg(REG_STATUS, value);
+          if (ctl.cycle < CLEAR_CYCLES && !value[4]) osd_log::error($sformatf("STATUS %h without the map clear", value));
+        end
+        env.commit(t.n, t.m, t.e);
+      join
+      env.set_settings(127, C_MAX, 8);
+      jobs_on(t, 6, 1);
+      env.drain();
+    end
+    env.check_counters();
+  endtask
+
+  // resets in mid-traffic, then every port in cycle 0
+  task automatic reset_traffic();
+    osd_table t = osd_gen::random_table(120, 70, 8, 1);
+    env.knobs.ready_pct = 60;
+    env.load_and_commit(t);
+    for (int round = 0; round < 9; round++) begin
+      int aim = round % 4;
+      fork
+        begin
+          if (aim == 2) env.load_table(t, 0);
+          else jobs_on(t, 6);
+        end
+        begin
+          int waited = 0;
+          case (aim)
+            0: while (env.sb.incoming == null && waited++ < 20000) @(posedge ctl.clk);
+            1: while (env.sb.header_cycle < 0 && waited++ < 20000) @(posedge ctl.clk);
+            2: while (env.sb.burst_beat < 3 && waited++ < 20000) @(posedge ctl.clk);
+            default: repeat (osd_knobs::pick(1, 2000)) @(posedge ctl.clk);
+          endcase
+          reset(osd_knobs::pick(1, 4));
+        end
+      join
+      while (env.source.jobs.num() > 0) begin
+        osd_job dropped;
+        void'(env.source.jobs.try_get(dropped));
+        env.queued--;
+      end
+
+      osd_log::info($sformatf("reset %0d aimed at %0d, point %0d, resets %0d", round, aim, env.sb.cov_reset_point, ctl.resets));
+
+      // every port in cycle 0
+      fork
+        begin
+          bit [31:0] value;
+          env.read_reg(REG_ID, value);
+        end
+        env.axi.read(20'h00040, 2);
+        job_now(t);
+      join
+      env.drain();
+      osd_log::info("ports after reset done");
+      env.commit(t.n, t.m, t.e);
+      env.load_and_commit(t);
+      jobs_on(t, 3);
+      env.drain();
+    end
+    for (int point = 1; point <= 3; point++)
+      osd_log::info($sformatf("reset point %0d", point));
+    env.check_counters();
+  endtask
+
+  // stray lengths, both buffers full under backpressure, settings at first beats
+  task automatic traffic();
+    osd_table t = osd_gen::random_table(90, 130, 6, 0);
+    int rounds = 0;
+    env.load_and_commit(t);
+    env.knobs.ready_pct = 15;
+    env.knobs.max_stall = 30;
+    env.knobs.gap_pct = 0;
+    env.knobs.axil_delay = 0;
+    fork
+      for (int k = 0; k < 150; k++) begin
+        bit [63:0] beats[$];
+        osd_gen::random_job(t, osd_knobs::pick(0, 4), beats);
+        case (osd_knobs::pick(0, 5))
+          0: repeat (osd_knobs::pick(1, 3)) void'(beats.pop_back());
+          1: repeat (osd_knobs::pick(1, 3)) beats.push_back($urandom);
+          2: beats = '{beats[0]};
+          default: ;
+        endcase
+        env.send(env.make_job(beats));
+        while (env.source.jobs.num() > 3) @(posedge ctl.clk);
+      end
+      while (env.source.sent < env.queued) begin
+        int threshold, limit, lambda;
+        osd_gen::random_settings(threshold, limit, lambda);
+        env.set_settings(threshold, limit, lambda);
+        repeat (osd_knobs::pick(0, 12)) @(posedge ctl.clk);
+      end
+    join
+    env.drain();
+    osd_log::info($sformatf("settings written in a first-beat cycle %0d times, both buffers full %0d cycles",
+                            env.sb.settings_at_first_beat, env.sb.both_full));
+    if (env.sb.settings_at_first_beat == 0) osd_log::error("no settings write fell in a first-beat cycle");
+    if (env.sb.both_full == 0) osd_log::error("both job buffers were never full");
     env.check_counters();
   endtask
 endclass

@@ -155,6 +155,12 @@ module tb_osd_top;
         osd_log::error($sformatf("time-out after %0d cycles, %0d results missing, %0d of %0d packets sent, packet in flight %0d, jobs in the block %0d, s_axis valid %b ready %b",
                                  timeout_cycles, env.sb.expected.size(), env.source.sent, env.queued, env.sb.incoming != null,
                                  env.sb.in_block, s_axis.tvalid, s_axis.tready));
+        osd_log::info($sformatf("monitor last cycle %0d, now %0d", env.sb.last_cycle, ctl.cycle));
+        osd_log::info($sformatf("s_axil aw %b%b w %b%b b %b%b ar %b%b r %b%b, s_axi aw %b%b w %b%b b %b%b ar %b%b r %b%b",
+                                axil.awvalid, axil.awready, axil.wvalid, axil.wready, axil.bvalid, axil.bready,
+                                axil.arvalid, axil.arready, axil.rvalid, axil.rready, axi.awvalid, axi.awready,
+                                axi.wvalid, axi.wready, axi.bvalid, axi.bready, axi.arvalid, axi.arready,
+                                axi.rvalid, axi.rready));
         $display("TEST FAILED %s", name);
         $finish;
       end
@@ -168,6 +174,11 @@ module tb_osd_top;
       "commit_dims": tests.commit_dims();
       "commit_faults": tests.commit_faults();
       "bound_worst": tests.bound_worst();
+      "after_fail": tests.after_fail();
+      "abort": tests.abort();
+      "reset_start": tests.reset_start();
+      "reset_traffic": tests.reset_traffic();
+      "traffic": tests.traffic();
       default: osd_log::error($sformatf("unknown test %s", name));
     endcase
     finish_test(name);
@@ -181,6 +192,7 @@ module tb_osd_top;
                             env.sb.checked, env.sb.status_count[0], env.sb.status_count[1], env.sb.status_count[2],
                             env.sb.status_count[3], env.sb.status_count[4], env.sb.status_count[5]));
     if (env.sb.checked == 0) osd_log::error("no result checked");
+    else osd_log::info($sformatf("least slack to the cycle bound %0d: %s", env.sb.least_slack, env.sb.least_slack_job));
     if (idle_unknown > 0) osd_log::info($sformatf("%0d cycles with unknown payload and valid low", idle_unknown));
     if (osd_log::errors == 0) $display("TEST PASSED %s", name);
     else $display("TEST FAILED %s with %0d errors", name, osd_log::errors);
