@@ -26,8 +26,10 @@ elab-%: rtl/chv_%.f
 	$(call check_tools,$(ELAB_TOOLS))
 	$(call ELAB_CMD,$<,$(TOP))
 
-# the post-processor has a top level of its own
-$(addprefix lint-,$(OSD_BUILDS)) $(addprefix elab-,$(OSD_BUILDS)): TOP = chv_osd_top
+# the post-processor has a top level, constraints and path groups of its own
+$(addprefix lint-,$(OSD_BUILDS)) $(addprefix elab-,$(OSD_BUILDS)) $(addprefix synth-,$(OSD_BUILDS)): TOP = chv_osd_top
+$(addprefix synth-,$(OSD_BUILDS)): SYNTH_SDC = syn/chv_osd_top.sdc
+$(addprefix synth-,$(OSD_BUILDS)): SYNTH_PATHS = syn/osd_timing_paths.tcl
 
 synth-%: rtl/chv_%.f
 	$(call check_tools,$(SYNTH_TOOLS))
