@@ -685,10 +685,12 @@ class osd_tests;
         begin
           bit [31:0] value;
           env.read_reg(REG_STATUS, value);
-          if (ctl.cycle < CLEAR_CYCLES && !value[4]) osd_log::error($sformatf("STATUS %h without the map clear", value));
+          if (ctl.cycle < CLEAR_CYCLES && !value[4])
+            osd_log::error($sformatf("STATUS %h without the map clear, read back in cycle %0d", value, ctl.cycle));
         end
         env.commit(t.n, t.m, t.e);
       join
+      osd_log::info($sformatf("reset %0d: committed, state %0d", round, env.sb.state));
       env.set_settings(127, C_MAX, 8);
       jobs_on(t, 6, 1);
       env.drain();

@@ -81,14 +81,15 @@ module tb_osd_top;
     ctl.resets = 0;
   end
 
-  // resets counts assertions, so a transfer cut by a reset can tell
   logic was_running = 1;
 
   always @(posedge clk) begin
     ctl.cycle <= ctl.rst_n ? ctl.cycle + 1 : 0;
     was_running <= ctl.rst_n;
-    if (!ctl.rst_n && was_running) ctl.resets <= ctl.resets + 1;
   end
+
+  // counted at the assertion edge, so a driver that starts at the release edge sees the new count
+  always @(negedge ctl.rst_n) ctl.resets <= ctl.resets + 1;
 
   // quiet outputs in reset and cycle 0, known outputs after
   wire [15:0] handshakes = {axil.awready, axil.wready, axil.arready, axil.bvalid, axil.rvalid, axi.awready,
@@ -162,7 +163,7 @@ module tb_osd_top;
                                 axi.wvalid, axi.wready, axi.bvalid, axi.bready, axi.arvalid, axi.arready,
                                 axi.rvalid, axi.rready));
         $display("TEST FAILED %s", name);
-        $finish;
+        $fatal(1, "time-out");
       end
     join_none
     apply_reset(4);
@@ -194,9 +195,12 @@ module tb_osd_top;
     if (env.sb.checked == 0) osd_log::error("no result checked");
     else osd_log::info($sformatf("least slack to the cycle bound %0d: %s", env.sb.least_slack, env.sb.least_slack_job));
     if (idle_unknown > 0) osd_log::info($sformatf("%0d cycles with unknown payload and valid low", idle_unknown));
-    if (osd_log::errors == 0) $display("TEST PASSED %s", name);
-    else $display("TEST FAILED %s with %0d errors", name, osd_log::errors);
-    $finish;
+    if (osd_log::errors == 0) begin
+      $display("TEST PASSED %s", name);
+      $finish;
+    end
+    $display("TEST FAILED %s with %0d errors", name, osd_log::errors);
+    $fatal(1, "%0d errors", osd_log::errors);
   endtask
 endmodule
 
