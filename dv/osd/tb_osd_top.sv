@@ -198,9 +198,10 @@ module tb_osd_top;
     if (osd_log::errors == 0) begin
       $display("TEST PASSED %s", name);
       $finish;
+    end else begin
+      $display("TEST FAILED %s with %0d errors", name, osd_log::errors);
+      $fatal(1, "%0d errors", osd_log::errors);
     end
-    $display("TEST FAILED %s with %0d errors", name, osd_log::errors);
-    $fatal(1, "%0d errors", osd_log::errors);
   endtask
 endmodule
 

@@ -1,0 +1,186 @@
+Ordered-statistics post-processor verification plan
+===================================================
+
+The post-processor testbench drives ``chv_osd_top`` through its four bus ports
+and compares every result packet with a bit-exact transaction-level model. The
+model is written from the post-processor interface specification alone. It
+predicts every header field, the correction, the commit outcome and the cycle
+bound of every job. A Python reference written independently of it supplies
+the expected results of the case files, so two implementations are compared on
+those jobs.
+
+Testbench
+---------
+
+The testbench is class-based SystemVerilog without UVM and runs in the team
+simulator and in Verilator, in both builds. The define ``CHV_OSD_SMALL`` on the
+compile line selects the small build. The file list ``dv/osd/tb_osd_top.f``
+holds the testbench and the bound checkers, and the RTL file list of the build
+is placed in front of it.
+
+===============================  ==============================================
+File                             Contents
+===============================  ==============================================
+``dv/osd/chv_osd_if.sv``         port interfaces, cycle and reset counters
+``dv/osd/chv_osd_tb_pkg.sv``     build constants and the classes below
+``dv/osd/chv_osd_model.svh``     settings, table image and commit check, job
+                                 model and cycle bound
+``dv/osd/chv_osd_drivers.svh``   AXI4-Lite and AXI4 masters, job source and
+                                 result sink
+``dv/osd/chv_osd_env.svh``       monitor, scoreboard, coverage and host
+                                 sequences
+``dv/osd/chv_osd_tests.svh``     generators and tests
+``dv/osd/tb_osd_top.sv``         clock, reset, ``chv_osd_top``, output checks,
+                                 test selection and watchdog
+===============================  ==============================================
+
+A test is selected with ``+TEST=<name>`` and seeded with ``+SEED=<n>``. Every
+test runs under a watchdog of ``+TIMEOUT=<cycles>`` (4,000,000 by default), and
+a hang is reported as an error. A passing run ends with ``TEST PASSED``. A
+failing run prints one ``ERROR`` line per finding, then ``TEST FAILED``, and
+exits through ``$fatal``. An assertion of a bound checker fails the run in the
+same way.
+
+The test list kind ``osd`` runs this testbench. A line gives the kind, the
+build, the test, the seed, the optional marker ``start=random`` and plusargs,
+for example ``osd small cases 5 start=random +CASE=osd_bb72_r2_p010``. The
+marker starts the post-processor from random two-state values, and without it
+the simulator runs in four-state mode with no initial values.
+
+Model
+-----
+
+The model class ``osd_model`` takes a job, which holds the beats of the
+packet, the settings sampled at its first beat and a copy of the table in the
+state it had then. It applies the rejection rules in their order, unpacks the
+syndrome and soft values with the pad ignored, forms the residual, the ordered
+list and the used prefix under ``R_MAX``, tests coverage, runs Gauss-Jordan
+elimination on bit vectors of ``C_MAX`` bits, evaluates the candidates in
+their numbered order and keeps the first of lowest cost. The result carries
+every header field, the correction beats and the cycle bound B of the job.
+
+The table class ``osd_table`` holds the pointer and check-index memories as the
+host wrote them, including pad entries, and applies the dimension checks and
+the column pass in the specified order. It gives the state, the error code and
+``TABLE_ERR_LOC``. The scoreboard keeps the register map and applies every
+register write in its perform cycle.
+
+Scoreboard
+----------
+
+The monitor samples every port once per cycle in the order in which the block
+sees events within a cycle: register writes performed in the previous cycle,
+then s_axis beats, then table beats, then m_axis beats. A job's settings and
+table state are therefore those before any write performed in its first-beat
+cycle, and a table beat in the cycle of a first beat or a last result beat
+finds a job in the block.
+
+The scoreboard checks the following.
+
+* Every result packet in order: tag on every beat, every header field, the
+  correction beats, ``TLAST`` on the last beat only.
+* ``H e = s`` on every success, recomputed from the packet as sent, and
+  ``e = h`` on every status that carries h.
+* The cycle bound of every job, from its take cycle ``T = max(t_in + 1,
+  t_out + 1, M_MAX/8)`` to its last beat, less the cycles with m_axis valid
+  high and ready low.
+* Abort requests. A request performed in cycle P with ``T <= P`` and P before
+  the header turns the expected result into a header with status aborted,
+  which must be presented by ``P + 16``.
+* Register reads against the register map, ``SLVERR`` on unmapped offsets,
+  ``TABLE_STATUS`` and ``TABLE_ERR_LOC`` against the model's commit, and the
+  check pass against its cycle bound.
+* Write responses of the table port beat by beat, read bursts answered with
+  zero data and ``SLVERR``, ``bid`` and ``rid``.
+* ``s_axis_tready`` within a packet, and at most two jobs in the block.
+* Counters, ``IRQ_STATUS``, ``STATUS`` and ``irq`` at quiet points.
+* Ready, valid and ``irq`` low in reset and in cycle 0, and no unknown value
+  on a ready, valid or ``irq`` output, or on a payload while its valid is high.
+
+A test fails when results are missing at its end or when it checked no result.
+
+Tests
+-----
+
+Every test runs in both builds, and some lines start from random two-state
+values.
+
+===================  ==========================================================
+Test                 Contents
+===================  ==========================================================
+``smoke``            one small table, twenty jobs
+``random``           four random tables, the first at the build's limits and
+                     later ones smaller, so that pad entries of the larger
+                     table remain, random settings, backpressure and gaps
+``cases``            the jobs and settings of one case file (``+CASE``), with
+                     the model compared against the Python reference's fields
+                     and correction on every run
+``commit_dims``      commits of N, M and E at zero, at the limit, just above
+                     and far above, with a job after each
+``commit_faults``    a table per fault code, refused commits and table writes
+                     while a job is in the block and while the pass runs,
+                     commit and abort in one write, rewrite after commit,
+                     wrong burst kinds, read bursts, the register map
+``bound_worst``      used columns of weight 16 at offsets 1 mod 4, every
+                     h = 1, full rank with every used column flipped, and
+                     rank-deficient variants with lambda 16
+``after_fail``       a solvable job with fewer rows right after an unsolvable
+                     one and after an uncovered one
+``abort``            abort while idle, before the take, in the take cycle,
+                     through the core, in the cycle before the header, while
+                     the result is sent under backpressure, on a rejected job
+                     and with a second job buffered, with ``STATUS`` bit 8
+                     read after each
+``reset_start``      jobs in the first cycles after reset on checks spread
+                     over the whole check-to-row map, without reloading the
+                     table, and ``STATUS`` bit 4 during the map clear
+``reset_traffic``    resets in mid-packet on s_axis, mid-burst on s_axi,
+                     mid-result on m_axis and at random, each followed by an
+                     access on every port from cycle 0
+``traffic``          stray packets of wrong length, both job buffers full
+                     under heavy backpressure, settings written in the cycle
+                     of a first beat
+===================  ==========================================================
+
+The ``cases`` test prints one line per file that starts with ``FIGURES``. It
+gives the shots and plain-BP failures of the file and how many of those
+failures OSD-0, OSD-CS 8 and OSD-CS 16 resolve (column limit 64). The case
+files do not carry the logical operators, so the line gives the plain-BP
+failure and logical rate and, for each order, an upper bound of the logical
+error rate that counts every correction differing from the sampled error as a
+logical failure.
+
+Coverage
+--------
+
+Covergroups of the scoreboard sample every result and every abort and reset.
+
+==================  ============================================================
+Cover point         Bins
+==================  ============================================================
+status              each of the six statuses, crossed with backpressure
+error code          none, the four job codes, the eight commit codes
+lambda and L        0, 1 to 15, 16, above 16 (lambda) and 0, 1, 2 to 15, 16
+C and C_u           0, low, high, ``C_MAX``
+rank deficiency     none, 1 to 7, 8 and more
+R_MAX overflow      list longer than the used prefix
+candidate chosen    OSD-0, a single column, a pair
+abort point         idle, take cycle, core, cycle before the header, result,
+                    rejected job, buffered job
+reset point         idle, s_axis packet, s_axi burst, m_axis result, map clear,
+                    check pass, job in the core
+==================  ============================================================
+
+The tests also report the abort and reset points they reached and fail when a
+point they aim at is missed. Verilator reports cover-point coverage from its
+coverage data.
+
+Not covered
+-----------
+
+Internal errors cannot be provoked at the ports, so status 3 is checked only
+for its absence. The exact cycle at which the check pass ends is not specified,
+so no job starts while a pass may be ending. ``STATUS`` bits 0 to 3 are checked
+only at quiet points. Register reads and writes are issued one at a time, so a
+read and a write waiting together are not exercised. The logical error rate of
+the case files is bounded, not measured.
