@@ -69,6 +69,10 @@ class osd_scoreboard;
   int abort_points[7];
   int natural_duration = -1;
   int ready_drops;
+  int chosen_count[3];
+  int overflow_count;
+  int deficient_count;
+  int stalled_count;
   int least_slack = 1 << 30;
   string least_slack_job;
 
@@ -524,6 +528,10 @@ class osd_scoreboard;
     cov_chosen = want.candidate == 0 ? 0 : (want.candidate <= want.order ? 1 : 2);
     cov_stalled = stall_cycles > 0;
     result_cg.sample();
+    if (want.status == ST_SUCCESS) chosen_count[cov_chosen]++;
+    if (cov_overflow) overflow_count++;
+    if (want.status inside {ST_SUCCESS, ST_UNSOLVABLE} && cov_deficiency > 0) deficient_count++;
+    if (cov_stalled) stalled_count++;
   endfunction
 
   function void check_packet(osd_result want, osd_expect entry, string where);

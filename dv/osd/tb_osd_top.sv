@@ -194,6 +194,10 @@ module tb_osd_top;
                             env.sb.status_count[3], env.sb.status_count[4], env.sb.status_count[5]));
     if (env.sb.checked == 0) osd_log::error("no result checked");
     else osd_log::info($sformatf("least slack to the cycle bound %0d: %s", env.sb.least_slack, env.sb.least_slack_job));
+    osd_log::info($sformatf("chosen OSD-0 %0d, single %0d, pair %0d, R_MAX overflow %0d, rank deficient %0d, stalled %0d, cover %0.1f %% and %0.1f %%",
+                            env.sb.chosen_count[0], env.sb.chosen_count[1], env.sb.chosen_count[2], env.sb.overflow_count,
+                            env.sb.deficient_count, env.sb.stalled_count, env.sb.result_cg.get_coverage(),
+                            env.sb.event_cg.get_coverage()));
     if (idle_unknown > 0) osd_log::info($sformatf("%0d cycles with unknown payload and valid low", idle_unknown));
     if (osd_log::errors == 0) begin
       $display("TEST PASSED %s", name);
