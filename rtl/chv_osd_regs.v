@@ -364,6 +364,13 @@ module chv_osd_regs (
   end
 
   // counters, a clear wins over a count in the same cycle
+  // the incremented values come from the registers alone and the handshakes only
+  // select them, because first_beat and result_done arrive late from the ports
+  wire [CNT_W-1:0] jobs_in_plus = cnt_jobs_in_reg + 1'b1;
+  wire [CNT_W-1:0] jobs_out_plus = cnt_jobs_out_reg + 1'b1;
+  wire [CNT_W-1:0] drained_plus = cnt_drained_reg + 1'b1;
+  wire [CNT_W-1:0] failed_plus = cnt_failed_reg + 1'b1;
+
   always @(posedge clk) begin
     if (!rst_n || wr_cnt_clear) begin
       cnt_jobs_in_reg  <= {CNT_W{1'b0}};
@@ -371,10 +378,18 @@ module chv_osd_regs (
       cnt_drained_reg  <= {CNT_W{1'b0}};
       cnt_failed_reg   <= {CNT_W{1'b0}};
     end else begin
-      cnt_jobs_in_reg  <= cnt_jobs_in_reg + {{(CNT_W - 1) {1'b0}}, first_beat};
-      cnt_jobs_out_reg <= cnt_jobs_out_reg + {{(CNT_W - 1) {1'b0}}, result_done};
-      cnt_drained_reg  <= cnt_drained_reg + {{(CNT_W - 1) {1'b0}}, drained};
-      cnt_failed_reg   <= cnt_failed_reg + {{(CNT_W - 1) {1'b0}}, result_failed};
+      if (first_beat) begin
+        cnt_jobs_in_reg <= jobs_in_plus;
+      end
+      if (result_done) begin
+        cnt_jobs_out_reg <= jobs_out_plus;
+      end
+      if (drained) begin
+        cnt_drained_reg <= drained_plus;
+      end
+      if (result_failed) begin
+        cnt_failed_reg <= failed_plus;
+      end
     end
   end
 
