@@ -1,43 +1,48 @@
 `include "chv_osd_defs.vh"
 
 module chv_osd_intake (
-    clk,
-    rst_n,
-    s_axis_tdata,
-    s_axis_tuser,
-    s_axis_tlast,
-    s_axis_tvalid,
-    s_axis_tready,
-    code_n,
-    code_m,
-    table_state,
-    table_error,
-    set_threshold,
-    set_col_limit,
-    set_lambda,
-    job_ready,
-    job_buffer,
-    job_tag,
-    job_rejected,
-    job_error,
-    job_threshold,
-    job_col_limit,
-    job_lambda,
-    job_synd,
-    job_hist,
-    sel_hard_rd_en,
-    sel_hard_rd_word,
-    out_hard_rd_en,
-    out_hard_rd_word,
-    hard_rd_data,
-    soft_rd_en,
-    soft_rd_word,
-    soft_rd_data,
-    result_done,
-    block_busy,
-    buffers_used,
-    first_beat,
-    drained
+    input wire clk,
+    input wire rst_n,
+
+    input  wire [              63:0] s_axis_tdata,
+    input  wire [`CHV_OSD_TAG_W-1:0] s_axis_tuser,
+    input  wire                      s_axis_tlast,
+    input  wire                      s_axis_tvalid,
+    output wire                      s_axis_tready,
+
+    input wire [     `CHV_OSD_N_W-1:0] code_n,
+    input wire [     `CHV_OSD_M_W-1:0] code_m,
+    input wire [                  1:0] table_state,
+    input wire [   `CHV_OSD_ERR_W-1:0] table_error,
+    input wire [`CHV_OSD_THRESH_W-1:0] set_threshold,
+    input wire [ `CHV_OSD_LIMIT_W-1:0] set_col_limit,
+    input wire [`CHV_OSD_LAMBDA_W-1:0] set_lambda,
+
+    output wire                                     job_ready,
+    output wire                                     job_buffer,
+    output wire [               `CHV_OSD_TAG_W-1:0] job_tag,
+    output wire                                     job_rejected,
+    output wire [               `CHV_OSD_ERR_W-1:0] job_error,
+    output wire [            `CHV_OSD_THRESH_W-1:0] job_threshold,
+    output wire [             `CHV_OSD_LIMIT_W-1:0] job_col_limit,
+    output wire [            `CHV_OSD_LAMBDA_W-1:0] job_lambda,
+    output wire [               `CHV_OSD_M_MAX-1:0] job_synd,
+    output wire [`CHV_OSD_BINS*`CHV_OSD_HIST_W-1:0] job_hist,
+
+    input  wire                            sel_hard_rd_en,
+    input  wire [`CHV_OSD_HARD_WORD_W-1:0] sel_hard_rd_word,
+    input  wire                            out_hard_rd_en,
+    input  wire [`CHV_OSD_HARD_WORD_W-1:0] out_hard_rd_word,
+    output wire [                    63:0] hard_rd_data,
+    input  wire                            soft_rd_en,
+    input  wire [`CHV_OSD_SOFT_WORD_W-1:0] soft_rd_word,
+    output wire [                    63:0] soft_rd_data,
+
+    input  wire       result_done,
+    output wire       block_busy,
+    output wire [1:0] buffers_used,
+    output wire       first_beat,
+    output wire       drained
 );
 
   localparam M_MAX = `CHV_OSD_M_MAX;
@@ -60,49 +65,6 @@ module chv_osd_intake (
   localparam HARD_WORDS = `CHV_OSD_HARD_WORDS;
   localparam HARD_WORD_W = `CHV_OSD_HARD_WORD_W;
   localparam COUNT_W = 4;
-
-  input wire clk;
-  input wire rst_n;
-
-  input wire [63:0] s_axis_tdata;
-  input wire [TAG_W-1:0] s_axis_tuser;
-  input wire s_axis_tlast;
-  input wire s_axis_tvalid;
-  output wire s_axis_tready;
-
-  input wire [N_W-1:0] code_n;
-  input wire [M_W-1:0] code_m;
-  input wire [1:0] table_state;
-  input wire [ERR_W-1:0] table_error;
-  input wire [THRESH_W-1:0] set_threshold;
-  input wire [LIMIT_W-1:0] set_col_limit;
-  input wire [LAMBDA_W-1:0] set_lambda;
-
-  output wire job_ready;
-  output wire job_buffer;
-  output wire [TAG_W-1:0] job_tag;
-  output wire job_rejected;
-  output wire [ERR_W-1:0] job_error;
-  output wire [THRESH_W-1:0] job_threshold;
-  output wire [LIMIT_W-1:0] job_col_limit;
-  output wire [LAMBDA_W-1:0] job_lambda;
-  output wire [M_MAX-1:0] job_synd;
-  output wire [BINS*HIST_W-1:0] job_hist;
-
-  input wire sel_hard_rd_en;
-  input wire [HARD_WORD_W-1:0] sel_hard_rd_word;
-  input wire out_hard_rd_en;
-  input wire [HARD_WORD_W-1:0] out_hard_rd_word;
-  output wire [63:0] hard_rd_data;
-  input wire soft_rd_en;
-  input wire [SOFT_WORD_W-1:0] soft_rd_word;
-  output wire [63:0] soft_rd_data;
-
-  input wire result_done;
-  output wire block_busy;
-  output wire [1:0] buffers_used;
-  output wire first_beat;
-  output wire drained;
 
   // intake states
   localparam IN_W = 2;

@@ -1,56 +1,63 @@
 `include "chv_osd_defs.vh"
 
 module chv_osd_out (
-    clk,
-    rst_n,
-    job_take,
-    reject_start,
-    elim_done,
-    elim_outcome,
-    cs_done,
-    core_abort,
-    job_tag,
-    job_error,
-    code_n,
-    list_count,
-    eligible_count,
-    cols_used,
-    rows_used,
-    rank,
-    col_bits,
-    col_pivot,
-    best_candidate,
-    best_cost,
-    cand_count,
-    order_used,
-    best_rows,
-    best_flip_valid,
-    best_flip_index,
-    final_rotate,
-    list_c_index,
-    list_c_var,
-    out_ptr_rd_en,
-    out_ptr_rd_col,
-    out_chk_rd_en,
-    out_chk_rd_word,
-    ptr_rd_start,
-    ptr_rd_end,
-    chk_rd_data,
-    res_toggle_valid,
-    res_toggle_check,
-    residual_zero,
-    out_hard_rd_en,
-    out_hard_rd_word,
-    hard_rd_data,
-    m_axis_tdata,
-    m_axis_tuser,
-    m_axis_tlast,
-    m_axis_tvalid,
-    m_axis_tready,
-    header_load,
-    result_done,
-    result_busy,
-    result_status
+    input wire clk,
+    input wire rst_n,
+
+    input wire                      job_take,
+    input wire                      reject_start,
+    input wire                      elim_done,
+    input wire [               1:0] elim_outcome,
+    input wire                      cs_done,
+    input wire                      core_abort,
+    input wire [`CHV_OSD_TAG_W-1:0] job_tag,
+    input wire [`CHV_OSD_ERR_W-1:0] job_error,
+    input wire [  `CHV_OSD_N_W-1:0] code_n,
+
+    input  wire [     `CHV_OSD_C_W-1:0] list_count,
+    input  wire [  `CHV_OSD_HIST_W-1:0] eligible_count,
+    input  wire [     `CHV_OSD_C_W-1:0] cols_used,
+    input  wire [     `CHV_OSD_R_W-1:0] rows_used,
+    input  wire [     `CHV_OSD_C_W-1:0] rank,
+    input  wire [   `CHV_OSD_R_MAX-1:0] col_bits,
+    input  wire                         col_pivot,
+    input  wire [  `CHV_OSD_CAND_W-1:0] best_candidate,
+    input  wire [  `CHV_OSD_COST_W-1:0] best_cost,
+    input  wire [  `CHV_OSD_CAND_W-1:0] cand_count,
+    input  wire [`CHV_OSD_LAMBDA_W-1:0] order_used,
+    input  wire [   `CHV_OSD_R_MAX-1:0] best_rows,
+    input  wire [                  1:0] best_flip_valid,
+    input  wire [ 2*`CHV_OSD_COL_W-1:0] best_flip_index,
+    output wire                         final_rotate,
+
+    output wire [`CHV_OSD_COL_W-1:0] list_c_index,
+    input  wire [`CHV_OSD_VAR_W-1:0] list_c_var,
+
+    output wire                                               out_ptr_rd_en,
+    output wire [                         `CHV_OSD_VAR_W-1:0] out_ptr_rd_col,
+    output wire                                               out_chk_rd_en,
+    output wire [                    `CHV_OSD_CHK_WORD_W-1:0] out_chk_rd_word,
+    input  wire [                                       15:0] ptr_rd_start,
+    input  wire [                                       15:0] ptr_rd_end,
+    input  wire [                                       63:0] chk_rd_data,
+    output wire [               `CHV_OSD_FIELDS_PER_WORD-1:0] res_toggle_valid,
+    output wire [`CHV_OSD_FIELDS_PER_WORD*`CHV_OSD_CHK_W-1:0] res_toggle_check,
+    input  wire                                               residual_zero,
+
+    output wire                            out_hard_rd_en,
+    output wire [`CHV_OSD_HARD_WORD_W-1:0] out_hard_rd_word,
+    input  wire [                    63:0] hard_rd_data,
+
+    output wire [              63:0] m_axis_tdata,
+    output wire [`CHV_OSD_TAG_W-1:0] m_axis_tuser,
+    output wire                      m_axis_tlast,
+    output wire                      m_axis_tvalid,
+    input  wire                      m_axis_tready,
+
+    output wire                         header_load,
+    output wire                         result_done,
+    output wire                         result_busy,
+    output wire [`CHV_OSD_STATUS_W-1:0] result_status
 );
 
   localparam C_MAX = `CHV_OSD_C_MAX;
@@ -76,64 +83,6 @@ module chv_osd_out (
   localparam CHK_WORD_W = `CHV_OSD_CHK_WORD_W;
   localparam FIFO_DEPTH = 16;
   localparam FIFO_W = 4;
-
-  input wire clk;
-  input wire rst_n;
-
-  input wire job_take;
-  input wire reject_start;
-  input wire elim_done;
-  input wire [1:0] elim_outcome;
-  input wire cs_done;
-  input wire core_abort;
-  input wire [TAG_W-1:0] job_tag;
-  input wire [ERR_W-1:0] job_error;
-  input wire [N_W-1:0] code_n;
-
-  input wire [C_W-1:0] list_count;
-  input wire [HIST_W-1:0] eligible_count;
-  input wire [C_W-1:0] cols_used;
-  input wire [R_W-1:0] rows_used;
-  input wire [C_W-1:0] rank;
-  input wire [R_MAX-1:0] col_bits;
-  input wire col_pivot;
-  input wire [CAND_W-1:0] best_candidate;
-  input wire [COST_W-1:0] best_cost;
-  input wire [CAND_W-1:0] cand_count;
-  input wire [LAMBDA_W-1:0] order_used;
-  input wire [R_MAX-1:0] best_rows;
-  input wire [1:0] best_flip_valid;
-  input wire [2*COL_W-1:0] best_flip_index;
-  output wire final_rotate;
-
-  output wire [COL_W-1:0] list_c_index;
-  input wire [VAR_W-1:0] list_c_var;
-
-  output wire out_ptr_rd_en;
-  output wire [VAR_W-1:0] out_ptr_rd_col;
-  output wire out_chk_rd_en;
-  output wire [CHK_WORD_W-1:0] out_chk_rd_word;
-  input wire [15:0] ptr_rd_start;
-  input wire [15:0] ptr_rd_end;
-  input wire [63:0] chk_rd_data;
-  output wire [EDGES-1:0] res_toggle_valid;
-  output wire [EDGES*CHK_W-1:0] res_toggle_check;
-  input wire residual_zero;
-
-  output wire out_hard_rd_en;
-  output wire [HARD_WORD_W-1:0] out_hard_rd_word;
-  input wire [63:0] hard_rd_data;
-
-  output wire [63:0] m_axis_tdata;
-  output wire [TAG_W-1:0] m_axis_tuser;
-  output wire m_axis_tlast;
-  output wire m_axis_tvalid;
-  input wire m_axis_tready;
-
-  output wire header_load;
-  output wire result_done;
-  output wire result_busy;
-  output wire [STATUS_W-1:0] result_status;
 
   // result states
   localparam OUT_W = 3;

@@ -1,50 +1,56 @@
 `include "chv_osd_defs.vh"
 
 module chv_osd_select (
-    clk,
-    rst_n,
-    job_ready,
-    job_rejected,
-    job_threshold,
-    job_col_limit,
-    job_synd,
-    job_hist,
-    code_n,
-    clear_done,
-    abort_req,
-    header_load,
-    result_done,
-    job_take,
-    reject_start,
-    build_start,
-    core_busy,
-    core_abort,
-    sel_hard_rd_en,
-    sel_hard_rd_word,
-    hard_rd_data,
-    soft_rd_en,
-    soft_rd_word,
-    soft_rd_data,
-    sel_ptr_rd_en,
-    sel_ptr_rd_col,
-    sel_chk_rd_en,
-    sel_chk_rd_word,
-    ptr_rd_start,
-    ptr_rd_end,
-    chk_rd_data,
-    list_a_index,
-    list_a_var,
-    list_a_rel,
-    list_b_index,
-    list_b_rel,
-    list_c_index,
-    list_c_var,
-    list_count,
-    eligible_count,
-    residual,
-    res_toggle_valid,
-    res_toggle_check,
-    residual_zero
+    input wire clk,
+    input wire rst_n,
+
+    input wire                                     job_ready,
+    input wire                                     job_rejected,
+    input wire [            `CHV_OSD_THRESH_W-1:0] job_threshold,
+    input wire [             `CHV_OSD_LIMIT_W-1:0] job_col_limit,
+    input wire [               `CHV_OSD_M_MAX-1:0] job_synd,
+    input wire [`CHV_OSD_BINS*`CHV_OSD_HIST_W-1:0] job_hist,
+    input wire [                 `CHV_OSD_N_W-1:0] code_n,
+    input wire                                     clear_done,
+
+    input  wire abort_req,
+    input  wire header_load,
+    input  wire result_done,
+    output wire job_take,
+    output wire reject_start,
+    output wire build_start,
+    output wire core_busy,
+    output wire core_abort,
+
+    output wire                            sel_hard_rd_en,
+    output wire [`CHV_OSD_HARD_WORD_W-1:0] sel_hard_rd_word,
+    input  wire [                    63:0] hard_rd_data,
+    output wire                            soft_rd_en,
+    output wire [`CHV_OSD_SOFT_WORD_W-1:0] soft_rd_word,
+    input  wire [                    63:0] soft_rd_data,
+
+    output wire                           sel_ptr_rd_en,
+    output wire [     `CHV_OSD_VAR_W-1:0] sel_ptr_rd_col,
+    output wire                           sel_chk_rd_en,
+    output wire [`CHV_OSD_CHK_WORD_W-1:0] sel_chk_rd_word,
+    input  wire [                   15:0] ptr_rd_start,
+    input  wire [                   15:0] ptr_rd_end,
+    input  wire [                   63:0] chk_rd_data,
+
+    input  wire [ `CHV_OSD_COL_W-1:0] list_a_index,
+    output wire [ `CHV_OSD_VAR_W-1:0] list_a_var,
+    output wire [ `CHV_OSD_REL_W-1:0] list_a_rel,
+    input  wire [ `CHV_OSD_COL_W-1:0] list_b_index,
+    output wire [ `CHV_OSD_REL_W-1:0] list_b_rel,
+    input  wire [ `CHV_OSD_COL_W-1:0] list_c_index,
+    output wire [ `CHV_OSD_VAR_W-1:0] list_c_var,
+    output wire [   `CHV_OSD_C_W-1:0] list_count,
+    output wire [`CHV_OSD_HIST_W-1:0] eligible_count,
+
+    output wire [                         `CHV_OSD_M_MAX-1:0] residual,
+    input  wire [               `CHV_OSD_FIELDS_PER_WORD-1:0] res_toggle_valid,
+    input  wire [`CHV_OSD_FIELDS_PER_WORD*`CHV_OSD_CHK_W-1:0] res_toggle_check,
+    output wire                                               residual_zero
 );
 
   localparam M_MAX = `CHV_OSD_M_MAX;
@@ -52,14 +58,12 @@ module chv_osd_select (
   localparam N_W = `CHV_OSD_N_W;
   localparam VAR_W = `CHV_OSD_VAR_W;
   localparam CHK_W = `CHV_OSD_CHK_W;
-  localparam COL_W = `CHV_OSD_COL_W;
   localparam C_W = `CHV_OSD_C_W;
   localparam BINS = `CHV_OSD_BINS;
   localparam HIST_W = `CHV_OSD_HIST_W;
   localparam REL_W = `CHV_OSD_REL_W;
   localparam LANES = `CHV_OSD_SOFT_PER_WORD;
   localparam EDGES = `CHV_OSD_FIELDS_PER_WORD;
-  localparam THRESH_W = `CHV_OSD_THRESH_W;
   localparam LIMIT_W = `CHV_OSD_LIMIT_W;
   localparam SOFT_WORD_W = `CHV_OSD_SOFT_WORD_W;
   localparam HARD_WORD_W = `CHV_OSD_HARD_WORD_W;
@@ -69,57 +73,6 @@ module chv_osd_select (
   localparam SAT_W = C_W + 1;
   localparam GROUP_W = 4;
   localparam [GROUP_W-1:0] GROUP_LAST = 4'd15;
-
-  input wire clk;
-  input wire rst_n;
-
-  input wire job_ready;
-  input wire job_rejected;
-  input wire [THRESH_W-1:0] job_threshold;
-  input wire [LIMIT_W-1:0] job_col_limit;
-  input wire [M_MAX-1:0] job_synd;
-  input wire [BINS*HIST_W-1:0] job_hist;
-  input wire [N_W-1:0] code_n;
-  input wire clear_done;
-
-  input wire abort_req;
-  input wire header_load;
-  input wire result_done;
-  output wire job_take;
-  output wire reject_start;
-  output wire build_start;
-  output wire core_busy;
-  output wire core_abort;
-
-  output wire sel_hard_rd_en;
-  output wire [HARD_WORD_W-1:0] sel_hard_rd_word;
-  input wire [63:0] hard_rd_data;
-  output wire soft_rd_en;
-  output wire [SOFT_WORD_W-1:0] soft_rd_word;
-  input wire [63:0] soft_rd_data;
-
-  output wire sel_ptr_rd_en;
-  output wire [VAR_W-1:0] sel_ptr_rd_col;
-  output wire sel_chk_rd_en;
-  output wire [CHK_WORD_W-1:0] sel_chk_rd_word;
-  input wire [15:0] ptr_rd_start;
-  input wire [15:0] ptr_rd_end;
-  input wire [63:0] chk_rd_data;
-
-  input wire [COL_W-1:0] list_a_index;
-  output wire [VAR_W-1:0] list_a_var;
-  output wire [REL_W-1:0] list_a_rel;
-  input wire [COL_W-1:0] list_b_index;
-  output wire [REL_W-1:0] list_b_rel;
-  input wire [COL_W-1:0] list_c_index;
-  output wire [VAR_W-1:0] list_c_var;
-  output wire [C_W-1:0] list_count;
-  output wire [HIST_W-1:0] eligible_count;
-
-  output wire [M_MAX-1:0] residual;
-  input wire [EDGES-1:0] res_toggle_valid;
-  input wire [EDGES*CHK_W-1:0] res_toggle_check;
-  output wire residual_zero;
 
   // select states
   localparam SEL_W = 3;
