@@ -67,6 +67,7 @@ class osd_scoreboard;
   int last_take;
   int last_header;
   int abort_points[7];
+  int reset_points[7];
   int natural_duration = -1;
   int ready_drops;
   int chosen_count[3];
@@ -182,8 +183,6 @@ class osd_scoreboard;
     return in_block == 0 && last_out_cycle != cycle && state != TABLE_CHECKING;
   endfunction
 
-
-  // one clock edge, events in the order the block sees them within a cycle
   bit in_reset = 1;
   int last_cycle;
 
@@ -203,6 +202,7 @@ class osd_scoreboard;
     if (!ctl.rst_n) begin
       if (!in_reset) begin
         cov_reset_point = reset_point();
+        reset_points[cov_reset_point]++;
         event_cg.sample();
         resets++;
       end

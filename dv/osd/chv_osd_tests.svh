@@ -745,8 +745,11 @@ class osd_tests;
       jobs_on(t, 3);
       env.drain();
     end
+    osd_log::info($sformatf("reset points: idle %0d, s_axis %0d, s_axi %0d, m_axis %0d, clear %0d, pass %0d, core %0d",
+                            env.sb.reset_points[0], env.sb.reset_points[1], env.sb.reset_points[2], env.sb.reset_points[3],
+                            env.sb.reset_points[4], env.sb.reset_points[5], env.sb.reset_points[6]));
     for (int point = 1; point <= 3; point++)
-      osd_log::info($sformatf("reset point %0d", point));
+      if (env.sb.reset_points[point] == 0) osd_log::error($sformatf("reset point %0d never reached", point));
     env.check_counters();
   endtask
 
