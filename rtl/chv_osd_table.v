@@ -205,7 +205,10 @@ module chv_osd_table (
   end
 
   always @(posedge clk) begin
-    if (aw_fire) begin
+    if (!rst_n) begin
+      wr_id_reg   <= {ID_W{1'b0}};
+      wr_beat_reg <= {BEAT_W{1'b0}};
+    end else if (aw_fire) begin
       wr_id_reg   <= s_axi_awid;
       wr_beat_reg <= s_axi_awaddr[`CHV_OSD_AXI_ADDR_W-1:3];
     end else if (w_fire) begin
@@ -244,7 +247,10 @@ module chv_osd_table (
   end
 
   always @(posedge clk) begin
-    if (s_axi_arvalid && s_axi_arready) begin
+    if (!rst_n) begin
+      rd_id_reg  <= {ID_W{1'b0}};
+      rd_len_reg <= 8'd0;
+    end else if (s_axi_arvalid && s_axi_arready) begin
       rd_id_reg  <= s_axi_arid;
       rd_len_reg <= s_axi_arlen;
     end
