@@ -8,10 +8,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
 TABLE = ROOT / "dv/mutants/table.tsv"
-SEED = "chivilcoy-bp mutants draw 1"
-PER_CLASS = 15
-
-EXCLUDED = {"chv_top.v", "chv_ram_1p.v", "chv_ram_2p.v"}
+EXCLUDED = {"chv_top.v", "chv_osd_top.v", "chv_ram_1p.v", "chv_ram_2p.v"}
 
 UNITS = (
     ("chv_bt", "bt"),
@@ -31,6 +28,34 @@ TESTS = {
     "code": "top small random_plain 1",
     "regs_q": "top small errors_basic 1",
     "synd": "top small random_plain 1",
+}
+
+OSD_UNITS = (
+    ("chv_osd_regs", "osd_regs"),
+    ("chv_osd_table", "osd_table"),
+    ("chv_osd_intake", "osd_intake"),
+    ("chv_osd_select", "osd_select"),
+    ("chv_osd_elim", "osd_elim"),
+    ("chv_osd_cs", "osd_cs"),
+    ("chv_osd_out", "osd_out"),
+)
+
+OSD_TESTS = {
+    "osd_regs": "osd small commit_faults 1 start=random",
+    "osd_table": "osd small commit_faults 1 start=random",
+    "osd_intake": "osd small traffic 1",
+    "osd_select": "osd small random 1",
+    "osd_elim": "unit small tb_osd_elim 1",
+    "osd_cs": "osd small random 1",
+    "osd_out": "osd small random 1",
+}
+
+# every draw has its own seed and ids, and only the decoder draw may write a new table
+DRAWS = {
+    "decoder": {"seed": "chivilcoy-bp mutants draw 1", "per_class": 15, "first": 1,
+                "units": UNITS, "tests": TESTS},
+    "osd": {"seed": "chivilcoy-bp mutants draw osd", "per_class": 8, "first": 31,
+            "units": OSD_UNITS, "tests": OSD_TESTS},
 }
 
 CONTROL_WORDS = {
@@ -270,14 +295,14 @@ def mutations(kind, region):
     return found
 
 
-def unit_of(path):
-    for prefix, unit in UNITS:
+def unit_of(path, units):
+    for prefix, unit in units:
         if path.stem.startswith(prefix):
             return unit
     return None
 
 
-def candidates(revision):
+def candidates(revision, units):
     names = subprocess.run(
         ["git", "-C", str(ROOT), "ls-tree", "--name-only", revision, "rtl/"],
         check=True, capture_output=True, text=True,
@@ -285,7 +310,7 @@ def candidates(revision):
     rows = []
     for name in sorted(names):
         path = Path(name)
-        if not re.fullmatch(r"chv_\w+\.v", path.name) or path.name in EXCLUDED:
+        if not re.fullmatch(r"chv_\w+\.v", path.name) or path.name in EXCLUDED or not unit_of(path, units):
             continue
         text = subprocess.run(
             ["git", "-C", str(ROOT), "show", f"{revision}:{name}"],
@@ -301,7 +326,7 @@ def candidates(revision):
                 continue
             control = is_control(region if subject == "if" else subject, region)
             rows.append({
-                "file": name, "line": number, "unit": unit_of(path), "text": line,
+                "file": name, "line": number, "unit": unit_of(path, units), "text": line,
                 "class": "control" if control else "datapath",
                 "start": start, "end": end, "options": options,
             })
@@ -318,30 +343,11 @@ def shuffle(keys, count, source):
         ).stdout.split()
 
 
-def main():
-    parser = argparse.ArgumentParser(description="Draw the mutant lines and write the mutant table.")
-    parser.add_argument("--revision", default="HEAD", help="commit whose RTL is drawn from")
-    parser.add_argument("--list", action="store_true", help="print the candidate lines and stop")
-    args = parser.parse_args()
-
-    revision = subprocess.run(
-        ["git", "-C", str(ROOT), "rev-parse", "--short", args.revision],
-        check=True, capture_output=True, text=True,
-    ).stdout.strip()
-    rows = candidates(revision)
-    if args.list:
-        for row in rows:
-            print(f"{row['class']:8} {row['file']}:{row['line']}  {row['text'].strip()}")
-        print(f"{sum(r['class'] == 'control' for r in rows)} control, "
-              f"{sum(r['class'] == 'datapath' for r in rows)} datapath")
-        return 0
-    if TABLE.exists():
-        sys.exit(f"{TABLE.relative_to(ROOT)} exists: rows are drawn once and later draws only add rows")
-
-    # seeded random source for shuf
+def draw_rows(rows, draw):
     with tempfile.NamedTemporaryFile(suffix=".bin") as source:
+        # seeded random source for shuf
         stream = subprocess.run(
-            ["openssl", "enc", "-aes-256-ctr", "-pass", f"pass:{SEED}", "-nosalt", "-pbkdf2"],
+            ["openssl", "enc", "-aes-256-ctr", "-pass", f"pass:{draw['seed']}", "-nosalt", "-pbkdf2"],
             input=bytes(1 << 20), capture_output=True, check=True,
         ).stdout
         source.write(stream)
@@ -351,27 +357,77 @@ def main():
         drawn = []
         for group in ("control", "datapath"):
             keys = [key for key, row in by_key.items() if row["class"] == group]
-            if len(keys) < PER_CLASS:
+            if len(keys) < draw["per_class"]:
                 sys.exit(f"only {len(keys)} {group} lines to draw from")
-            drawn += [by_key[key] for key in shuffle(keys, PER_CLASS, source.name)]
-
-    # table
+            drawn += [by_key[key] for key in shuffle(keys, draw["per_class"], source.name)]
     drawn.sort(key=lambda row: (row["file"], row["line"]))
-    lines = [
+    return drawn
+
+
+def table_line(number, row, revision, draw):
+    name, region = row["options"][row["line"] % len(row["options"])]
+    text = code_part(row["text"])
+    new = text[: row["start"]] + region + text[row["end"]:]
+    old, new = row["text"].strip(), (new + row["text"][len(text):]).strip()
+    return "\t".join([f"m{number:02d}", row["file"], str(row["line"]), revision, row["unit"], row["class"],
+                      name, old, new, draw["tests"][row["unit"]], "open"])
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Draw the mutant lines and write or extend the mutant table.")
+    parser.add_argument("--revision", default="HEAD", help="commit whose RTL is drawn from")
+    parser.add_argument("--draw", choices=sorted(DRAWS), default="decoder", help="units, seed and ids of the draw")
+    parser.add_argument("--list", action="store_true", help="print the candidate lines and stop")
+    args = parser.parse_args()
+    draw = DRAWS[args.draw]
+
+    revision = subprocess.run(
+        ["git", "-C", str(ROOT), "rev-parse", "--short", args.revision],
+        check=True, capture_output=True, text=True,
+    ).stdout.strip()
+    rows = candidates(revision, draw["units"])
+    if args.list:
+        for row in rows:
+            print(f"{row['class']:8} {row['file']}:{row['line']}  {row['text'].strip()}")
+        print(f"{sum(r['class'] == 'control' for r in rows)} control, "
+              f"{sum(r['class'] == 'datapath' for r in rows)} datapath")
+        return 0
+
+    count = 2 * draw["per_class"]
+    ids = [f"m{number:02d}" for number in range(draw["first"], draw["first"] + count)]
+    if args.draw == "decoder" and TABLE.exists():
+        sys.exit(f"{TABLE.relative_to(ROOT)} exists: rows are drawn once and later draws only add rows")
+    if args.draw != "decoder":
+        if not TABLE.exists():
+            sys.exit(f"{TABLE.relative_to(ROOT)} is missing: the decoder rows are drawn first")
+        present = [line.split("\t", 1)[0] for line in TABLE.read_text().splitlines() if not line.startswith("#")]
+        if set(ids) & set(present):
+            sys.exit(f"{ids[0]} to {ids[-1]} are in {TABLE.relative_to(ROOT)} already: rows are drawn once")
+        if f"m{draw['first'] - 1:02d}" not in present:
+            sys.exit(f"{TABLE.relative_to(ROOT)} does not end at m{draw['first'] - 1:02d}")
+    drawn = draw_rows(rows, draw)
+    lines = [table_line(number, row, revision, draw) for number, row in enumerate(drawn, draw["first"])]
+
+    # a later draw adds its rows and one comment line above the column names
+    if args.draw != "decoder":
+        text = TABLE.read_text().splitlines()
+        header = next(index for index, line in enumerate(text) if not line.startswith("#"))
+        text.insert(header, f"# {ids[0]} to {ids[-1]} were added by draw.py --draw {args.draw} with a seed of their "
+                            f"own, {draw['per_class']} control and {draw['per_class']} datapath lines.")
+        columns = len(text[header].split("\t"))
+        lines = [line + "\t" * (columns - 1 - line.count("\t")) for line in lines]
+        TABLE.write_text("\n".join(text + lines) + "\n")
+        print(f"added {ids[0]} to {ids[-1]} to {TABLE.relative_to(ROOT)}")
+        return 0
+
+    header = [
         "# Deliberate test bugs. Each row is applied only to a copy of rtl/ by dv/mutants/run.sh, never to the product.",
-        f"# Drawn once by dv/mutants/draw.py with shuf, {PER_CLASS} control and {PER_CLASS} datapath lines. Line numbers count in the commit of the row.",
+        f"# Drawn once by dv/mutants/draw.py with shuf, {draw['per_class']} control and {draw['per_class']} datapath "
+        "lines. Line numbers count in the commit of the row.",
         "# A row leaves only when it does not build or its line is gone, and later draws only add rows.",
         "id\tfile\tline\tcommit\tunit\tclass\toperator\told\tnew\ttest\tstatus",
     ]
-    for number, row in enumerate(drawn, 1):
-        name, region = row["options"][row["line"] % len(row["options"])]
-        text = code_part(row["text"])
-        new = text[: row["start"]] + region + text[row["end"]:]
-        old, new = row["text"].strip(), (new + row["text"][len(text):]).strip()
-        test = TESTS[row["unit"]]
-        lines.append("\t".join([f"m{number:02d}", row["file"], str(row["line"]), revision, row["unit"], row["class"],
-                                name, old, new, test, "open"]))
-    TABLE.write_text("\n".join(lines) + "\n")
+    TABLE.write_text("\n".join(header + lines) + "\n")
     print(f"wrote {TABLE.relative_to(ROOT)} with {len(drawn)} rows")
     return 0
 
