@@ -6,8 +6,8 @@ import sys
 
 import numpy as np
 
+import casefiles
 import codes
-import minsum
 import osd_cases
 
 
@@ -19,40 +19,40 @@ def window_of(path):
     return None, None, None
 
 
-def resolved(h, window, job, correction):
-    if not np.array_equal((h.astype(np.int64) @ correction) % 2, job["syndrome"].astype(np.int64)):
-        return False
-    return not minsum.logical_failure(job["error"] ^ correction, window.logicals)
-
-
 def figures(path):
     name, label, window = window_of(path)
     case = osd_cases.read_case(path)
     h = case["table"].matrix()
     if not np.array_equal(h, window.matrix()):
         raise ValueError(f"{path}: table is not the {name} window")
+    if sorted(map(sorted, case["logicals"])) != sorted(map(sorted, window.logicals)):
+        raise ValueError(f"{path}: logicals are not those of the {name} window")
     shots, bp_failures, bp_logical = case["shots"]
     if bp_failures != len(case["jobs"]):
         raise ValueError(f"{path}: {len(case['jobs'])} jobs for {bp_failures} plain-BP failures")
+
+    # counts from the reference's results in the file
+    jobs = [(job["syndrome"], job["error"],
+             [(settings, {b: (values[0], values[-1]) for b, values in results.items()})
+              for settings, results in job["runs"]]) for job in case["jobs"]]
+    computed = osd_cases.figure_counts(h, window.logicals, jobs)
+    if computed != case["figures"]:
+        raise ValueError(f"{path}: figure lines {case['figures']}, computed {computed}")
+
     rows = []
-    for number, settings in enumerate(case["jobs"][0]["runs"]):
-        settings = settings[0]
+    for limit, order, counts in computed:
         for build in ("large", "small"):
-            outcomes = [job["runs"][number][1][build] for job in case["jobs"]]
-            if any(job["runs"][number][0] != settings for job in case["jobs"]):
-                raise ValueError(f"{path}: run {number} settings differ between jobs")
-            if all(values[0] == 5 for values in outcomes):
-                continue
-            fixed = sum(values[0] == 0 and resolved(h, window, job, values[-1])
-                        for job, values in zip(case["jobs"], outcomes))
+            outcomes = [values for job in case["jobs"] for settings, results in job["runs"]
+                        if settings.column_limit == limit and settings.order == order
+                        for b, values in results.items() if b == build]
             statuses = [values[0] for values in outcomes]
-            cut = sum(values[4] < values[7] for values in outcomes)
-            rows.append(dict(case=name, rate=label, build=build, limit=settings.column_limit,
-                             order=settings.order, failures=bp_failures, fixed=fixed, cut=cut,
+            fixed, logical, failed = counts[build]
+            rows.append(dict(case=name, rate=label, build=build, limit=limit, order=order, failures=bp_failures,
+                             fixed=fixed, logical=logical, failed=failed,
+                             cut=sum(values[4] < values[7] for values in outcomes),
                              uncovered=statuses.count(1), unsolvable=statuses.count(2),
-                             logical=statuses.count(0) - fixed,
                              bp=(bp_failures + bp_logical) / shots,
-                             osd=(bp_logical + bp_failures - fixed) / shots, shots=shots))
+                             osd=(bp_logical + logical + failed) / shots, shots=shots))
     return rows
 
 
@@ -65,13 +65,18 @@ def main():
         print("no plain-BP case files found", file=sys.stderr)
         return 1
     print(f"{'case':<14}{'rate':<6}{'build':<7}{'C':>4}{'lambda':>7}{'shots':>7}{'BP fail':>8}"
-          f"{'resolved':>9}{'fraction':>9}{'uncov':>6}{'unsolv':>7}{'logical':>8}{'cut':>5}"
+          f"{'resolved':>9}{'fraction':>9}{'logical':>8}{'failed':>7}{'uncov':>6}{'unsolv':>7}{'cut':>5}"
           f"{'LER BP':>9}{'LER BP+OSD':>11}")
     for path in paths:
-        for row in figures(path):
+        try:
+            rows = figures(path)
+        except (ValueError, casefiles.FormatError) as error:
+            print(f"ERROR: {error}")
+            return 1
+        for row in rows:
             print(f"{row['case']:<14}{row['rate']:<6}{row['build']:<7}{row['limit']:>4}{row['order']:>7}"
                   f"{row['shots']:>7}{row['failures']:>8}{row['fixed']:>9}{row['fixed'] / row['failures']:>9.3f}"
-                  f"{row['uncovered']:>6}{row['unsolvable']:>7}{row['logical']:>8}{row['cut']:>5}"
+                  f"{row['logical']:>8}{row['failed']:>7}{row['uncovered']:>6}{row['unsolvable']:>7}{row['cut']:>5}"
                   f"{row['bp']:>9.4f}{row['osd']:>11.4f}")
     return 0
 
