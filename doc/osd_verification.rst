@@ -142,13 +142,26 @@ Test                 Contents
                      of a first beat
 ===================  ==========================================================
 
-The ``cases`` test prints one line per file that starts with ``FIGURES``. It
-gives the shots and plain-BP failures of the file and how many of those
-failures OSD-0, OSD-CS 8 and OSD-CS 16 resolve (column limit 64). The case
-files do not carry the logical operators, so the line gives the plain-BP
-failure and logical rate and, for each order, an upper bound of the logical
-error rate that counts every correction differing from the sampled error as a
-logical failure.
+The case file of a decoding window ends with the Z logical operators of the
+window (each repeated over the rounds, one ``l`` line of N-bit words each) and
+one ``figure`` line per order (lambda 0, 8 and 16 at a column limit of 64). A
+``figure`` line holds the Python reference's counts of resolved, logical and
+failed plain-BP failures in each build. The ``cases`` test takes the correction
+of every result packet of a plain-BP failure and counts it as follows.
+
+* Resolved: status success and a residual e xor t with even overlap with every
+  logical.
+* Logical: status success and an odd overlap with some logical.
+* Failed: any other status.
+
+The test prints one line per file and order that starts with ``FIGURES``. It
+gives the shots, the plain-BP failures and the plain-BP logical errors of the
+file, the three counts and two logical error rates over all shots. The plain-BP
+rate counts the failures and the logical errors of plain BP. The BP+OSD rate
+counts the plain-BP logical errors among the shots plain BP solved, plus the
+logical and failed counts. A count that differs from the ``figure`` line is an
+error. ``dv/py/osd_figures.py`` prints the same figures from the reference's
+results in the file and fails when they differ from the ``figure`` lines.
 
 Coverage
 --------
@@ -182,5 +195,4 @@ Internal errors cannot be provoked at the ports, so status 3 is checked only
 for its absence. The exact cycle at which the check pass ends is not specified,
 so no job starts while a pass may be ending. ``STATUS`` bits 0 to 3 are checked
 only at quiet points. Register reads and writes are issued one at a time, so a
-read and a write waiting together are not exercised. The logical error rate of
-the case files is bounded, not measured.
+read and a write waiting together are not exercised.

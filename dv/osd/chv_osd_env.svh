@@ -5,6 +5,10 @@ class osd_expect;
   int last_in_cycle;
 endclass
 
+class osd_packet;
+  bit [63:0] beats[$];
+endclass
+
 class osd_scoreboard;
   virtual osd_ctl_if ctl;
   virtual osd_axil_if axil;
@@ -40,6 +44,10 @@ class osd_scoreboard;
   bit out_lasts[$];
   int header_cycle;
   int stall_cycles;
+
+  // packets as received, kept for the case figures
+  bit keep_packets;
+  osd_packet received[$];
 
   // register port in flight
   bit [11:0] aw_addr;
@@ -432,6 +440,11 @@ class osd_scoreboard;
     out_users.push_back(m_axis.tuser);
     out_lasts.push_back(m_axis.tlast);
     if (m_axis.tlast) begin
+      if (keep_packets) begin
+        osd_packet packet = new();
+        packet.beats = out_beats;
+        received.push_back(packet);
+      end
       finish_result(cycle);
       out_beats.delete();
       out_users.delete();

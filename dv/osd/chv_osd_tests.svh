@@ -138,7 +138,13 @@ class osd_tests;
     int n, m, e, count, shots, bp_failures, bp_logical;
     int commit_codes[4];
     osd_table t = new();
-    int resolved[3], exact[3], wrong[3], bp_jobs, compared;
+    int bp_jobs, compared;
+    int words_per_vector;
+    bit [63:0] truth_words[$];
+    bit [63:0] logical_words[$];
+    int logical_count, figure_lines;
+    int run_job[$], run_key[$], run_tag[$];
+    int resolved[int], logical[int], failed[int];
     if (fd == 0) begin
       osd_log::error($sformatf("case file %s is missing", path));
       return;
@@ -154,6 +160,9 @@ class osd_tests;
     t.n = n;
     t.m = m;
     t.e = e;
+    words_per_vector = (n + 63) / 64;
+    env.sb.received.delete();
+    env.sb.keep_packets = 1;
     env.knobs.ready_pct = 90;
     env.load_table(t, n <= N_MAX && e <= E_MAX);
     env.commit(n, m, e);
@@ -163,7 +172,6 @@ class osd_tests;
     for (int k = 0; k < count; k++) begin
       int index, source, runs;
       bit [63:0] beats[$];
-      bit [63:0] truth[$];
       bit [63:0] word64;
       void'($fscanf(fd, "%s %d %d %s", word, index, source, word));
       if (word != "s") begin
@@ -182,7 +190,7 @@ class osd_tests;
       void'($fscanf(fd, "%s", word));
       for (int b = 0; b < (n + 63) / 64; b++) begin
         void'($fscanf(fd, "%h", word64));
-        truth.push_back(word64);
+        if (source == 1) truth_words.push_back(word64);
       end
       void'($fscanf(fd, "%s %d", word, runs));
       if (source == 1) bp_jobs++;
@@ -226,18 +234,9 @@ class osd_tests;
             osd_log::error($sformatf("%s job %0d run %0d: model %s, Python reference %p", name, k, r, mine.show(), theirs));
         end
 
-        // figures of the plain-BP failures
-        if (source == 1 && limit == 64) begin
-          int slot = lambda == 0 ? 0 : (lambda == 8 ? 1 : 2);
-          if (mine.status == ST_SUCCESS) begin
-            bit same_error = 1;
-            resolved[slot]++;
-            foreach (truth[w]) if (truth[w] != mine.correction[w]) same_error = 0;
-            if (same_error) exact[slot]++;
-            else wrong[slot]++;
-          end
-        end
-
+        run_job.push_back(source == 1 ? bp_jobs - 1 : -1);
+        run_key.push_back(256 * limit + lambda);
+        run_tag.push_back(job.tag);
         env.set_settings(threshold, limit, lambda);
         begin
           int sent = env.source.sent;
@@ -246,16 +245,90 @@ class osd_tests;
         end
       end
     end
-    $fclose(fd);
+
+    // logical operators of the window
+    word = "";
+    void'($fscanf(fd, "%s", word));
+    if (word == "logical") begin
+      void'($fscanf(fd, "%d", logical_count));
+      for (int l = 0; l < logical_count; l++) begin
+        bit [63:0] word64;
+        void'($fscanf(fd, "%s", word));
+        for (int w = 0; w < words_per_vector; w++) begin
+          void'($fscanf(fd, "%h", word64));
+          logical_words.push_back(word64);
+        end
+      end
+      word = "";
+      void'($fscanf(fd, "%s", word));
+    end
     env.drain();
+    env.sb.keep_packets = 0;
     osd_log::info($sformatf("%s: %0d runs compared with the Python reference", name, compared));
     if (compared == 0) osd_log::error($sformatf("%s: no run read", name));
-    if (bp_jobs > 0)
-      $display("FIGURES %s build %s shots %0d bp_fail %0d bp_logical %0d osd0 %0d/%0d cs8 %0d/%0d cs16 %0d/%0d exact %0d %0d %0d ler_bp %.5f ler_bound_osd0 %.5f ler_bound_cs8 %.5f ler_bound_cs16 %.5f",
-               name, BUILD, shots, bp_failures, bp_logical, resolved[0], bp_jobs, resolved[1], bp_jobs,
-               resolved[2], bp_jobs, exact[0], exact[1], exact[2], real'(bp_failures + bp_logical) / shots,
-               real'(bp_logical + bp_jobs - exact[0]) / shots, real'(bp_logical + bp_jobs - exact[1]) / shots,
-               real'(bp_logical + bp_jobs - exact[2]) / shots);
+
+    // outcome of every plain-BP failure from the packet the block sent
+    if (env.sb.received.size() != run_job.size())
+      osd_log::error($sformatf("%s: %0d result packets for %0d runs", name, env.sb.received.size(), run_job.size()));
+    else
+      foreach (run_job[r]) begin
+        osd_packet packet = env.sb.received[r];
+        int key = run_key[r];
+        if (packet.beats[0][7:0] != run_tag[r])
+          osd_log::error($sformatf("%s: packet %0d has tag %0d, run sent tag %0d", name, r, packet.beats[0][7:0], run_tag[r]));
+        if (run_job[r] < 0) continue;
+        if (!resolved.exists(key)) begin
+          resolved[key] = 0;
+          logical[key] = 0;
+          failed[key] = 0;
+        end
+        if (packet.beats[0][11:8] != ST_SUCCESS || !packet.beats[0][12] || packet.beats.size() != 2 + words_per_vector)
+          failed[key]++;
+        else begin
+          bit odd = 0;
+          for (int l = 0; l < logical_count && !odd; l++) begin
+            bit parity = 0;
+            for (int w = 0; w < words_per_vector; w++)
+              parity ^= ^((packet.beats[2+w] ^ truth_words[words_per_vector * run_job[r] + w]) &
+                          logical_words[words_per_vector * l + w]);
+            odd = parity;
+          end
+          if (odd) logical[key]++;
+          else resolved[key]++;
+        end
+      end
+    env.sb.received.delete();
+
+    // figures against the reference's own counts
+    while (word == "figure") begin
+      int limit, lambda, counts[2][3], key;
+      void'($fscanf(fd, "%d %d", limit, lambda));
+      for (int b = 0; b < 2; b++) void'($fscanf(fd, "%s %d %d %d", word, counts[b][0], counts[b][1], counts[b][2]));
+      key = 256 * limit + lambda;
+      if (!resolved.exists(key)) begin
+        osd_log::error($sformatf("%s: no plain-BP failure run at C %0d lambda %0d", name, limit, lambda));
+      end else begin
+        int b = BUILD == "large" ? 0 : 1;
+        int total = resolved[key] + logical[key] + failed[key];
+        $display("FIGURES %s build %s C %0d lambda %0d shots %0d bp_fail %0d bp_logical %0d resolved %0d/%0d logical %0d failed %0d ler_bp %.5f ler_osd %.5f",
+                 name, BUILD, limit, lambda, shots, bp_failures, bp_logical, resolved[key], total, logical[key],
+                 failed[key], real'(bp_failures + bp_logical) / shots,
+                 real'(bp_logical + logical[key] + failed[key]) / shots);
+        if (total != bp_failures || logical_count == 0)
+          osd_log::error($sformatf("%s: %0d plain-BP failure runs at C %0d lambda %0d and %0d logicals, the file gives %0d failures",
+                                   name, total, limit, lambda, logical_count, bp_failures));
+        if (resolved[key] != counts[b][0] || logical[key] != counts[b][1] || failed[key] != counts[b][2])
+          osd_log::error($sformatf("%s C %0d lambda %0d: resolved %0d logical %0d failed %0d, the Python reference gives %0d %0d %0d",
+                                   name, limit, lambda, resolved[key], logical[key], failed[key],
+                                   counts[b][0], counts[b][1], counts[b][2]));
+      end
+      figure_lines++;
+      word = "";
+      void'($fscanf(fd, "%s", word));
+    end
+    $fclose(fd);
+    if (word != "") osd_log::error($sformatf("%s: unexpected %s after the jobs", name, word));
+    if (bp_jobs > 0 && figure_lines == 0) osd_log::error($sformatf("%s: plain-BP failures but no figure line", name));
     env.check_counters();
   endtask
 
