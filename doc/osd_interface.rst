@@ -62,7 +62,10 @@ remaining beats are never sent. Beats that a source keeps presenting on
 ``s_axis`` after a reset are taken as the first beats of a new packet. Reset
 sets every register to its reset value, clears the counters and sets the
 table state to not committed. The pointer and check-index memories keep their
-contents, so the host may commit again without reloading them.
+contents, so the host may commit again without reloading them. Note that the
+beats of a write burst that were taken before the reset stay written, so a
+host whose table write was cut by a reset must write the table again before
+it commits.
 
 The check-to-row map is cleared after every reset, one 64-bit word per cycle,
 in cycles 0 to ``M_MAX/8 - 1`` (256 cycles in the large build, 64 in the
