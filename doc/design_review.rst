@@ -361,3 +361,164 @@ and the grouped compare on 400,000 pairs, and found no RTL defect.
      - Open. The normalized lane magnitudes of SC could build the state
        instead. Listed with the timing issues of ``syn/README.rst``.
      - ``make synth``
+
+Review of the post-processor specification and RTL
+---------------------------------------------------
+
+The post-processor interface specification, its microarchitecture, the
+``chv_osd_*`` RTL, the Python reference and the post-processor tests were
+reviewed after they were written, independently of their design. Cases were
+worked by hand through the specification and the RTL, the cycle
+bound and the phase budgets were recomputed with the Python reference, and
+P1 and P3 were run as scratch tests of the post-processor testbench in the
+large build. The review found no case in which the RTL departs from the
+specification. The three faults below are in the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 8 32 23
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - P1
+     - The architecture budgeted about 10,500 cycles (165 us) per job at the
+       large build's limits. In the large build the ``bound_worst`` job with
+       tag 3 takes 13,348 cycles from its take to its last beat, under a
+       bound of 17,370. The terms of the bound at the limits add up to
+       19,563 cycles (306 us): 12,358 for the residual walk of 4,095 columns
+       of weight 4 packed from edge 2 with every h = 1, and the 7,205 that
+       the specification gives for the other terms. The walk reads a word
+       shared with the previous column once, so each such column takes 2
+       cycles, but the bound charges ``W_j + 1 = 3``. A job on that table
+       took 9,522 cycles under a bound of 13,868. The 7,205 cycles also
+       assume 137 candidates with every used column flipped, which cannot
+       occur together, because only two free columns are ever flipped.
+     - medium
+     - Charge the walk one cycle less for a column whose first word is the
+       last word the walk read before it. State the worst-case
+       total at both builds' limits in the Cycle bound section, on a case
+       that can occur, and accept it or shorten the walk.
+     - cycle bound of every job, ``bound_worst``. No test checks the
+       tightened charge yet.
+   * - P2
+     - The specification says that a model built from it alone predicts
+       every result field. The outcome of an abort depends on the cycle in
+       which the header is first presented, and the specification bounds
+       that cycle but does not give it. With the header presented in cycle
+       T + D, an abort in cycle T + D - 1 ends the job aborted, and one in
+       T + D leaves it a success. A model cannot tell the two apart without
+       the port.
+     - low
+     - State in the Abort section that the outcome follows the first cycle
+       with ``m_axis_tvalid`` high for the job, which a model takes from the
+       port, as the scoreboard does.
+     - ``abort``
+   * - P3
+     - The Clock and reset section lets the host commit again after a reset
+       without reloading the table. A reset that cuts a table write burst
+       leaves the beats written before it. Table A (N = 120, M = 70, weight 4
+       per column) was committed, a burst of table B over the check indices
+       was cut by a reset after ten or eleven beats, and a commit with A's
+       N, M and E ended committed. The first ten or eleven columns then hold
+       B's checks and the rest A's, so every later job decodes against a
+       matrix that is neither A nor B.
+     - medium
+     - State that the memories keep every beat written before the reset,
+       including part of a burst, so that a host whose write was cut by a
+       reset must reload the table before it commits.
+     - None. ``reset_traffic`` cuts a burst that rewrites the committed
+       table with the same contents, so the mixed table cannot show.
+
+.. list-table:: Findings of the architecture review
+   :header-rows: 1
+   :widths: 5 32 8 32 23
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - O1
+     - A table of N = 1,001 and M = 1,000 committed after one of N = 4,096.
+       Soft values in the pad of the last beat were selected, their columns
+       came from stale pointers that the pass never checked, and flipping
+       pad variable 1,001 gave success with H e differing from s. Pad
+       syndrome bits set to 1 gave a false uncovered.
+     - high
+     - The pad is ignored. Syndrome bits at or above M are 0, soft values
+       at or above N are left out of the histogram and the list with h = 0,
+       and the correction is 0 above N.
+     - ``random`` (first table at the limits, smaller tables after it,
+       random pad content, every result against the model and H e = s)
+   * - O2
+     - A commit of M = 2,100 in the large build. Check 2,050 passed the
+       range test but aliased to check 2 in an 11-bit field, and the 33rd
+       syndrome beat overwrote word 0, so the job solved another system. N =
+       4,100 overran the pointer and soft-value memories.
+     - high
+     - The commit checks N, M and E against the build before the pass, with
+       the codes ``N_RANGE``, ``M_RANGE`` and ``E_RANGE``.
+     - ``commit_dims`` (zero, the limit, just above and far above for each,
+       a job after each)
+   * - O3
+     - The phase budgets did not add up to their total. The final check was
+       costed at four checks a cycle, though 128 weight-16 columns from
+       offset 1 mod 4 take 640 cycles with their pointer reads, and a walk
+       without word reuse needed far more reads than budgeted.
+     - medium
+     - Each visited column is charged its pointer reads and the words it
+       spans, and the walk reads pointers and words in parallel and reuses a
+       shared word. See P1 for the total.
+     - cycle bound of every job in every test, ``bound_worst``
+   * - O4
+     - An unsolvable job left pivotless row 180 with augmented bit 1, and
+       the next job, solvable in 20 rows, then failed or took the stale row
+       as a pivot. Stale covered flags could hide the next job's uncovered
+       check.
+     - medium
+     - The array, the pivot flags and the covered flags are cleared in the
+       build's first cycle.
+     - ``after_fail`` and ``tb_osd_elim`` cover the array and pivot flags.
+       The covered-flag case is not yet covered, because the job after a
+       failure in ``after_fail`` is always a success, and ``tb_osd_elim``
+       reaches it only by chance, with no count.
+   * - O5
+     - An abort written while m_axis stalled after a success header and 10
+       of 64 correction beats could not end the job without cutting the
+       packet. An abort while idle or in the take cycle had no rule.
+     - medium
+     - An abort acts only on a job taken at or before the write whose header
+       has not been presented. Otherwise it is dropped and not kept.
+       ``STATUS`` bit 8 shows whether it took effect, and the take cycle is
+       specified.
+     - ``abort`` (idle, take cycle, each phase, cycle before the header,
+       stalled result, rejected job, buffered job, each required)
+   * - O6
+     - The final check tests H x = r against the walk's own residual, so a
+       walk fault such as an OR in place of an XOR on a shared word still
+       reported success.
+     - low
+     - The final check is specified as a check of the elimination and the
+       candidates only. The scoreboard checks H e = s on its own.
+     - H e = s on every success of every test in the scoreboard
+   * - O7
+     - The check-to-row map was read before it was ever written, so a
+       netlist simulation read unknown values and the build went unknown.
+     - low
+     - The map is cleared once after every reset, before the first job is
+       taken.
+     - Not yet covered. No gate-level run of the post-processor exists,
+       because the gate-level target simulates the decoder only.
+       ``reset_start`` and ``tb_osd_elim`` check the timing of the clear.
+   * - O8
+     - Run after Chivilcoy-BP, whose result carries no posteriors, the block
+       saw equal magnitudes and selected by index order.
+     - low
+     - The documents say where soft values come from, and the measured
+       figures use the floating-point min-sum's posteriors.
+     - Partly. The introduction of the interface specification states the
+       source, and the first line of each case file names the scaled
+       posteriors used. The README does not describe the post-processor.
