@@ -397,10 +397,10 @@ specification. The three faults below are in the specification.
        assume 137 candidates with every used column flipped, which cannot
        occur together, because only two free columns are ever flipped.
      - medium
-     - Charge the walk one cycle less for a column whose first word is the
-       last word the walk read before it. State the worst-case
-       total at both builds' limits in the Cycle bound section, on a case
-       that can occur, and accept it or shorten the walk.
+     - Open. The bound stays a safe upper bound and every test job meets
+       it. A tighter charge for a shared first word and a worst-case total
+       that can occur are not yet in the Cycle bound section. Listed in the
+       known issues.
      - cycle bound of every job, ``bound_worst``. No test checks the
        tightened charge yet.
    * - P2
@@ -412,9 +412,9 @@ specification. The three faults below are in the specification.
        T + D leaves it a success. A model cannot tell the two apart without
        the port.
      - low
-     - State in the Abort section that the outcome follows the first cycle
-       with ``m_axis_tvalid`` high for the job, which a model takes from the
-       port, as the scoreboard does.
+     - Fixed in the specification. The Abort section states that the
+       outcome follows the first cycle in which the header is presented,
+       which a model takes from the port, as the scoreboard does.
      - ``abort``
    * - P3
      - The Clock and reset section lets the host commit again after a reset
@@ -426,9 +426,9 @@ specification. The three faults below are in the specification.
        B's checks and the rest A's, so every later job decodes against a
        matrix that is neither A nor B.
      - medium
-     - State that the memories keep every beat written before the reset,
-       including part of a burst, so that a host whose write was cut by a
-       reset must reload the table before it commits.
+     - Fixed in the specification. The Clock and reset section states that
+       the beats taken before the reset stay written, so a host whose write
+       was cut by a reset must write the table again before it commits.
      - None. ``reset_traffic`` cuts a burst that rewrites the committed
        table with the same contents, so the mixed table cannot show.
 

@@ -543,6 +543,10 @@ header is presented. A job in a job buffer that the core has not taken is
 never affected. ``STATUS`` bit 8 tells whether the last abort request took
 effect.
 
+The cycle in which a job's header is first presented is bounded by the cycle
+bound but not fixed by this document. A model therefore takes it from the
+port, and an abort request in an earlier cycle than that takes effect.
+
 Cycle bound
 -----------
 
