@@ -40,10 +40,12 @@ module chv_osd_intake_sva (
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // the reset is sampled like the design's flops see it. The testbench moves rst_n
+  // right after an edge, so its current value would end checks one edge early and
+  // let an attempt at the release edge carry old state into cycle 0.
+  default disable iff (!$sampled(rst_n));
 
-  // checks that look back a cycle start after cycle 0, and the flag is tested in
-  // the antecedent because disable iff is not sampled
+  // checks that start after cycle 0
   logic settled;
 
   always_ff @(posedge clk) begin
@@ -70,7 +72,7 @@ module chv_osd_intake_sva (
 
   // s_axis rules
   source_holds_payload :
-  assert property (settled && s_axis_tvalid && !s_axis_tready |=> s_axis_tvalid && $stable(
+  assert property (s_axis_tvalid && !s_axis_tready |=> s_axis_tvalid && $stable(
       s_axis_tdata
   ) && $stable(
       s_axis_tuser
@@ -79,7 +81,7 @@ module chv_osd_intake_sva (
   ));
 
   ready_within_packet :
-  assert property (settled && s_hs && !s_axis_tlast |=> s_axis_tready);
+  assert property (s_hs && !s_axis_tlast |=> s_axis_tready);
 
   ready_low_only_when_full :
   assert property (settled && at_boundary && !s_axis_tready |-> used_reg == 2'b11);
