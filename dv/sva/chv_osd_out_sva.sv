@@ -41,9 +41,12 @@ module chv_osd_out_sva (
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // the reset is sampled like the design's flops see it. The testbench moves rst_n
+  // right after an edge, so its current value would end checks one edge early and
+  // let an attempt at the release edge carry a cut packet into cycle 0.
+  default disable iff (!$sampled(rst_n));
 
-  // flag tested in the antecedent, because disable iff is not sampled
+  // checks that start after cycle 0
   logic settled;
 
   always_ff @(posedge clk) begin
