@@ -36,8 +36,9 @@ class LayeredMinSum:
             for c, cols in row:
                 self.h[c, cols] = 1
 
-    def decode(self, syndromes, llr, max_iter):
-        """Decode a batch; returns success, sweeps and hard decisions per job."""
+    def decode(self, syndromes, llr, max_iter, posteriors=False):
+        """Decode a batch; returns success, sweeps and hard decisions per job,
+        and with posteriors set also the posteriors of each job's last sweep."""
         syndromes = np.asarray(syndromes, dtype=np.int64)
         jobs = syndromes.shape[0]
         posterior = np.tile(np.asarray(llr, dtype=np.float64), (jobs, 1))
@@ -45,6 +46,7 @@ class LayeredMinSum:
         success = np.zeros(jobs, dtype=bool)
         sweeps = np.full(jobs, max_iter, dtype=np.int64)
         decision = np.zeros((jobs, self.num_vars), dtype=np.uint8)
+        final = posterior.copy()
 
         for sweep in range(1, max_iter + 1):
             for (checks, index, mask), stored in zip(self.layout, messages):
@@ -68,10 +70,14 @@ class LayeredMinSum:
             newly = satisfied & ~success
             sweeps[newly] = sweep
             decision[newly] = hard[newly]
+            final[newly] = posterior[newly]
             success |= satisfied
             if success.all():
                 break
         decision[~success] = (posterior[~success] < 0)
+        if posteriors:
+            final[~success] = posterior[~success]
+            return success, sweeps, decision, final
         return success, sweeps, decision
 
 

@@ -40,39 +40,8 @@ SOURCE_BP = 1
 # floating-point min-sum posteriors
 
 def minsum_posteriors(decoder, syndromes, llr, max_iter):
-    """The sweeps of minsum.LayeredMinSum.decode, keeping the posteriors of the stopping sweep."""
-    syndromes = np.asarray(syndromes, dtype=np.int64)
-    jobs = syndromes.shape[0]
-    posterior = np.tile(np.asarray(llr, dtype=np.float64), (jobs, 1))
-    messages = [np.zeros((jobs,) + mask.shape) for _, _, mask in decoder.layout]
-    success = np.zeros(jobs, dtype=bool)
-    final = posterior.copy()
-
-    for _ in range(max_iter):
-        for (checks, index, mask), stored in zip(decoder.layout, messages):
-            q = posterior[:, index] - stored
-            magnitude = np.where(mask, np.abs(q), np.inf)
-            negative = (q < 0) & mask
-            first = np.argmin(magnitude, axis=2)
-            min1 = np.take_along_axis(magnitude, first[..., None], axis=2)
-            np.put_along_axis(magnitude, first[..., None], np.inf, axis=2)
-            min2 = magnitude.min(axis=2, keepdims=True)
-            is_first = np.arange(mask.shape[1]) == first[..., None]
-            parity = (syndromes[:, checks] + negative.sum(axis=2)) % 2
-            sign = parity[..., None].astype(bool) ^ negative
-            size = decoder.alpha * np.where(is_first, min2, min1)
-            update = np.where(mask, np.where(sign, -size, size), 0.0)
-            stored[...] = update
-            posterior[:, index[mask]] = (q + update)[:, mask]
-
-        hard = (posterior < 0).astype(np.int64)
-        satisfied = np.all((hard @ decoder.h.T) % 2 == syndromes, axis=1)
-        newly = satisfied & ~success
-        final[newly] = posterior[newly]
-        success |= satisfied
-        if success.all():
-            break
-    final[~success] = posterior[~success]
+    """The posteriors of the stopping sweep of minsum.LayeredMinSum.decode."""
+    success, _, _, final = decoder.decode(syndromes, llr, max_iter, posteriors=True)
     return success, final
 
 
