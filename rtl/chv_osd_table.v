@@ -158,7 +158,9 @@ module chv_osd_table (
   // beat judging
   assign beat_in_ptr = ~wr_beyond_reg & (wr_beat_reg <= PTR_TOP_BEAT);
   assign beat_in_chk = ~wr_beyond_reg & (wr_beat_reg >= CHK_BASE_BEAT) & (wr_beat_reg < CHK_END_BEAT);
-  assign beat_write = w_fire & wr_burst_ok_reg & (beat_in_ptr | beat_in_chk) & table_free;
+  // A beat offered while rst_n is low is not a transfer. Without the gate it would
+  // still reach the memories, which keep their contents through the reset.
+  assign beat_write = w_fire & rst_n & wr_burst_ok_reg & (beat_in_ptr | beat_in_chk) & table_free;
   assign beat_ptr_ram = beat_write & beat_in_ptr & (wr_beat_reg != PTR_TOP_BEAT);
   assign beat_ptr_top = beat_write & beat_in_ptr & (wr_beat_reg == PTR_TOP_BEAT);
   assign beat_chk = beat_write & beat_in_chk;

@@ -141,6 +141,10 @@ module chv_osd_table_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       beat_write |-> !block_busy && tbl_state == TBL_IDLE);
 
+  // the memories outlive a reset, so a beat in a reset cycle must not reach them
+  no_write_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !beat_write);
+
   // column-read port, one owner a cycle and never beside a write
   wire sel_reads = sel_ptr_rd_en || sel_chk_rd_en;
   wire elim_reads = elim_ptr_rd_en || elim_chk_rd_en;
