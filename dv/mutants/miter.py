@@ -154,7 +154,7 @@ def main():
     parser.add_argument("mutant")
     parser.add_argument("copy", type=Path, help="folder of the rtl copy with the fault")
     parser.add_argument("work", type=Path)
-    parser.add_argument("--build", default="small")
+    parser.add_argument("--build", help="build of the file list, osd_small for the post-processor and small otherwise")
     parser.add_argument("--module", help="module to compare, by default the one of the row's file")
     parser.add_argument("--depth", type=int, default=20)
     parser.add_argument("--cut-memories", action="store_true",
@@ -172,9 +172,10 @@ def main():
         sys.exit("--param needs --cut-memories")
     row = table_row(args.mutant)
     faulty = Path(row["file"]).name
+    build = args.build or ("osd_small" if faulty.startswith("chv_osd_") else "small")
     module = args.module or Path(faulty).stem
     args.work.mkdir(parents=True, exist_ok=True)
-    defines, sources = build_list(args.build)
+    defines, sources = build_list(build)
 
     # every module of the faulty file gets a mutant twin, instantiations inside it included
     text = (args.copy / faulty).read_text()

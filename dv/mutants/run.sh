@@ -70,9 +70,24 @@ test_slug() {
 
 # one simulation of a copy
 simulate() {
-  local work=$1 test=$2 copy=$3
+  local work=$1 test=$2 copy=$3 runner=$root/dv/run_tests.py name entry
   printf '%s\n' "$test" >"$work/testlist.txt"
-  "$python" "$root/dv/run_tests.py" --testlist "$work/testlist.txt" --known-issues /dev/null \
+
+  # A unit bench list that names rtl/ files (tb_osd_elim) would compile them from the product,
+  # so such a test runs from a tree whose rtl/ is the copy. The runner takes its root from its own path.
+  name=$(printf '%s\n' "$test" | awk '$1 == "unit" { print $3 }')
+  if [ -n "$name" ] && grep -q '^rtl/' "$root/dv/unit/$name.f" 2>/dev/null; then
+    rm -rf "$work/root" && mkdir -p "$work/root/dv"
+    ln -s "$copy" "$work/root/rtl"
+    for entry in "$root"/dv/*; do
+      ln -s "$entry" "$work/root/dv/"
+    done
+    rm "$work/root/dv/run_tests.py"
+    cp "$root/dv/run_tests.py" "$work/root/dv/run_tests.py"
+    runner=$work/root/dv/run_tests.py
+  fi
+
+  "$python" "$runner" --testlist "$work/testlist.txt" --known-issues /dev/null \
     --rtl-dir "$copy" --out-dir "$work" --jobs 1 --timeout "$timeout" >"$work/runner.log" 2>&1
   if grep -q '^compile .* failed' "$work/runner.log"; then
     echo "build-error	$(grep -m1 '^compile .* failed' "$work/runner.log")"
