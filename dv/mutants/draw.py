@@ -412,10 +412,10 @@ def main():
     if args.draw != "decoder":
         text = TABLE.read_text().splitlines()
         header = next(index for index, line in enumerate(text) if not line.startswith("#"))
-        text.insert(header, f"# {ids[0]} to {ids[-1]} were added by draw.py --draw {args.draw} with a seed of their "
-                            f"own, {draw['per_class']} control and {draw['per_class']} datapath lines.")
         columns = len(text[header].split("\t"))
         lines = [line + "\t" * (columns - 1 - line.count("\t")) for line in lines]
+        text.insert(header, f"# {ids[0]} to {ids[-1]} were added by draw.py --draw {args.draw} with a seed of their "
+                            f"own, {draw['per_class']} control and {draw['per_class']} datapath lines.")
         TABLE.write_text("\n".join(text + lines) + "\n")
         print(f"added {ids[0]} to {ids[-1]} to {TABLE.relative_to(ROOT)}")
         return 0
