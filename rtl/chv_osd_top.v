@@ -127,6 +127,7 @@ module chv_osd_top (
   wire result_done;
   wire core_abort;
   wire core_busy;
+  wire status_core_busy;
   wire result_busy;
   wire [`CHV_OSD_STATUS_W-1:0] result_status;
   wire clear_done;
@@ -189,6 +190,10 @@ module chv_osd_top (
 
   assign unused_job_buffer = job_buffer;
 
+  // The select state leaves idle only after the take, so the take cycle is added
+  // to keep STATUS busy from the take itself.
+  assign status_core_busy = core_busy | job_take;
+
   chv_osd_regs u_regs (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -224,7 +229,7 @@ module chv_osd_top (
       .set_lambda    (set_lambda),
       .abort_req     (abort_req),
       .abort_taken   (core_abort),
-      .core_busy     (core_busy),
+      .core_busy     (status_core_busy),
       .result_busy   (result_busy),
       .buffers_used  (buffers_used),
       .clear_done    (clear_done),
