@@ -188,6 +188,59 @@ The tests also report the abort and reset points they reached and fail when a
 point they aim at is missed. Verilator reports cover-point coverage from its
 coverage data.
 
+Mutants
+-------
+
+Rows m31 to m46 of the mutant table ``dv/mutants/table.tsv`` belong to the
+post-processor. Each is one changed RTL line, a deliberate test bug that is
+applied only to a copy of ``rtl/``. The rows were drawn by
+``dv/mutants/draw.py --draw osd`` on commit ``5a21106`` with a seed of their
+own, 8 on control lines and 8 on datapath lines, from every
+``rtl/chv_osd_*.v`` except ``chv_osd_top.v``. No line of ``chv_osd_out`` was
+drawn. A row of ``chv_osd_elim`` must be caught by ``tb_osd_elim``, and every
+other row by a test of kind ``osd`` in the small build. The rows run with the
+decoder rows in ``make mutants``, and ``MUTANTS="m31 m32"`` selects rows.
+
+``make mutants`` on commit ``e4c5036`` (``MUTANT_JOBS=2``) gave the following
+results in 139 s. The tests named in the table passed on the unchanged copy.
+
+=====  ==============  ========  ========  ====================  ========
+Row    Unit            Class     Operator  Test                  Result
+=====  ==============  ========  ========  ====================  ========
+m31    ``osd_cs``      control   add       ``random 1``          killed
+m32    ``osd_elim``    control   const     ``tb_osd_elim 1``     killed
+m33    ``osd_elim``    datapath  eq        ``tb_osd_elim 1``     killed
+m34    ``osd_intake``  control   cond      ``traffic 1``         killed
+m35    ``osd_intake``  datapath  not       ``traffic 1``         killed
+m36    ``osd_intake``  datapath  const     ``traffic 1``         survived
+m37    ``osd_intake``  datapath  index     ``traffic 1``         killed
+m38    ``osd_regs``    datapath  const     ``commit_faults 1``   killed
+m39    ``osd_regs``    control   cond      ``commit_faults 1``   killed
+m40    ``osd_select``  control   const     ``random 1``          killed
+m41    ``osd_select``  control   const     ``random 1``          survived
+m42    ``osd_select``  control   const     ``random 1``          survived
+m43    ``osd_table``   datapath  not       ``commit_faults 1``   killed
+m44    ``osd_table``   datapath  const     ``commit_faults 1``   killed
+m45    ``osd_table``   control   not       ``commit_faults 1``   killed
+m46    ``osd_table``   datapath  const     ``commit_faults 1``   killed
+=====  ==============  ========  ========  ====================  ========
+
+Every test is a line of the small build, and the ``commit_faults`` line
+starts from random two-state values. Four rows (m31, m35, m37 and m40) were
+killed by a bound checker and the other nine by a testbench error.
+
+The three survivors change a value set in reset. m36 sets the tag registers
+of both job buffers to all ones in reset. m41 and m42 set ``local_valid_reg``
+and ``place_valid_reg`` of ``chv_osd_select`` to 1 instead of 0 in reset, at
+the take and at a core abort. Each of the three also passed all 32 ``osd``
+lines of the small build in the test list. Their proofs are listed in
+``dv/mutants/proofs/steps.tsv``, a ``chv_osd_top`` miter with its memories
+cut for m36 and a ``chv_osd_select`` miter for m41 and m42. All three reached
+the 1,200 s limit of SymbiYosys while the model was still being prepared,
+before ``abc`` ran. The rows are therefore open. They are listed in
+``dv/tests/known_issues.txt``, so ``make mutants`` reports them as ``KNOWN``.
+No post-processor row is waived.
+
 Not covered
 -----------
 

@@ -1214,12 +1214,14 @@ units. The faults are listed in ``dv/mutants/table.tsv``, one changed line
 each. They are deliberate test bugs, and every one is applied only to a copy
 of ``rtl/`` in the build folder. The product holds no switch for them.
 
-The table holds 30 rows, 15 on control lines and 15 on datapath lines. It is
-committed before any run. A row leaves it only when its copy does not build.
-When the RTL moves a row's line, the row is given the line's new number. When
-the line itself is gone, the row is replaced by the same operator on the code
-that took over the line's job, and its note says so. Later draws only add
-rows.
+The table holds 46 rows. Rows m01 to m30 were drawn on the decoder units, 15
+on control lines and 15 on datapath lines. Rows m31 to m46 were drawn later on
+the post-processor units, 8 on control lines and 8 on datapath lines. Every
+draw is committed before any run. A row leaves the table only when its copy
+does not build. When the RTL moves a row's line, the row is given the line's
+new number. When the line itself is gone, the row is replaced by the same
+operator on the code that took over the line's job, and its note says so.
+Later draws only add rows.
 
 =========  ==============================================================
 Column     Contents
@@ -1229,7 +1231,9 @@ file       RTL file, relative to the repository
 line       line number in the commit of the next column
 commit     commit in which the line number counts
 unit       ``bt``, ``cnu``, ``code``, ``osc``, ``regs_q``, ``synd`` or
-           ``vnu``
+           ``vnu``, and ``osd_regs``, ``osd_table`` (with
+           ``chv_osd_table_pass``), ``osd_intake``, ``osd_select``,
+           ``osd_elim``, ``osd_cs`` or ``osd_out`` on the post-processor
 class      ``control`` or ``datapath``
 operator   name of the change, from the operator table below
 old        the line as drawn, without its indentation
@@ -1246,8 +1250,11 @@ Drawing
 ~~~~~~~
 
 ``dv/mutants/draw.py`` reads the RTL of the units from a commit (``HEAD``
-by default), so that uncommitted edits are never drawn. Every
-``rtl/chv_*.v`` is read except ``chv_top.v`` and the RAM wrappers. A
+by default), so that uncommitted edits are never drawn. The decoder draw
+reads the files of the decoder units, which are every ``rtl/chv_*.v`` except
+``chv_top.v``, the RAM wrappers and the post-processor. The post-processor
+draw (``--draw osd``) reads every ``rtl/chv_osd_*.v`` except
+``chv_osd_top.v`` and appends its rows to the table. A
 candidate line is an assignment or an ``if`` condition to which at least
 one operator applies. The reset test itself (``if (!rst_n)``), loop headers
 and generate conditions are left out, but the assignments of a reset branch
@@ -1257,9 +1264,9 @@ A line is control when it assigns a signal, or tests a condition, whose name
 contains a handshake, enable, counter, pointer, stall, hold, start, end or
 abort word (the list is in the script). A line that reads a state register
 or counts a register up or down is also control. Every other candidate is
-datapath. The 15 lines of each class are drawn with ``shuf``, whose random
-source is an AES-CTR stream keyed by the seed string in the script, so the
-draw can be repeated.
+datapath. The lines of each class are drawn with ``shuf``, whose random
+source is an AES-CTR stream keyed by the draw's own seed string in the
+script, so every draw can be repeated.
 
 ==============  =========================================================
 Operator        Change
@@ -1294,7 +1301,10 @@ For each row ``dv/mutants/run.sh`` copies ``rtl/``, follows the line
 from its commit to the working tree with ``git diff``, checks that it still
 reads as the old text, writes the new text into the copy and runs the row's
 test on the copy through ``dv/run_tests.py --rtl-dir``. A line inside a
-changed hunk is gone. Every test
+changed hunk is gone. The bench list of ``tb_osd_elim`` names
+``rtl/chv_osd_elim.v`` itself, so its runs start a copy of the runner in a
+tree whose ``rtl/`` is the faulty copy and whose ``dv/`` links to the
+repository. Every test
 named in the table also runs once on an unchanged copy, because a test that
 fails without the fault can kill nothing. The rows run in parallel on
 ``MUTANT_JOBS`` slots (all cores by default).
@@ -1367,6 +1377,11 @@ part selects read a free value, a separate one in each unit. A unit that is
 still too large is compared with smaller array parameters (``--param``),
 which keep every line of its logic.
 
+A row of a ``chv_osd_*`` file is compared in the build ``osd_small``, which
+``miter.py`` takes for such a file. Its steps name ``--cut-memories`` also
+where the unit holds no RAM wrapper, because ``read_slang`` gives the
+function ``sat_add`` of ``chv_osd_select`` two drivers in the same way.
+
 Every proof below ends in ``abc scorr``, whose one-step induction matches
 every register of the faultless unit with its twin, after which ``pdr``
 closes at frame 1. The times are those of the run on commit ``cb851d5``,
@@ -1409,6 +1424,10 @@ Results
 ``make mutants`` on commit ``cb851d5`` (``MUTANT_JOBS=3``) killed 23 rows,
 proved 5 equivalent and listed the 2 waived rows, with no row open. It took
 468 s. Every test named in the table passed on the unchanged copy.
+
+The post-processor rows m31 to m46 were run on their own, and their results
+are given in the post-processor verification plan. Three of them (m36, m41
+and m42) are open and listed as known issues.
 
 The timing changes rewrote the lines of m04 and m05 in ``chv_cnu.v``. m04
 now widens the check-state read enable of the issue stage
