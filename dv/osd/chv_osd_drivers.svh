@@ -3,6 +3,7 @@ class osd_knobs;
   int axil_delay = 3;
   int ready_pct = 100;
   int max_stall = 8;
+  bit manual_ready;
 
   static function int pick(int low, int high);
     if (high <= low) return low;
@@ -253,6 +254,7 @@ class osd_stream_sink;
     int stall;
     forever begin
       @(posedge vif.clk);
+      if (knobs.manual_ready) continue;
       if (stall > 0) begin
         stall--;
         vif.tready <= 0;

@@ -3,6 +3,7 @@ class osd_expect;
   osd_result result;
   int first_cycle;
   int last_in_cycle;
+  bit tied;
 endclass
 
 class osd_packet;
@@ -84,6 +85,29 @@ class osd_scoreboard;
   int stalled_count;
   int least_slack = 1 << 30;
   string least_slack_job;
+  int tie_count;
+  int same_cycle_clears[4];
+
+  // in-flight register checks, enabled by the tests that poll
+  localparam int HISTORY = 64;
+  bit watch;
+  int quiet_reads;
+  int irq_event_cycle[4];
+  int quiet_from;
+  int hist_cycle[HISTORY];
+  int hist_epoch[HISTORY];
+  bit [31:0] hist_status[HISTORY];
+  int hist_count[HISTORY][4];
+  bit [3:0] hist_irq_status[HISTORY];
+  bit hist_irq[HISTORY];
+  int polls;
+  int poll_seen[9];
+  int count_seen;
+  int irq_checks;
+  int irq_reports;
+  bit polled_now;
+  bit [11:0] polled_offset;
+  bit [31:0] polled_data;
 
   // coverage samples
   int cov_status, cov_error, cov_lambda, cov_order, cov_list, cov_used, cov_deficiency;
@@ -177,6 +201,8 @@ class osd_scoreboard;
     b_done = 0;
     b_axi_done = 0;
     burst_beat = -1;
+    foreach (irq_event_cycle[b]) irq_event_cycle[b] = -1;
+    quiet_from = 0;
   endfunction
 
   function osd_table table_now();
@@ -224,6 +250,107 @@ class osd_scoreboard;
     sample_s_axis(cycle);
     sample_s_axi(cycle);
     sample_m_axis(cycle);
+    record(cycle);
+    if (watch) check_irq(cycle);
+    if (polled_now) check_polled(polled_offset, polled_data, cycle);
+    polled_now = 0;
+  endfunction
+
+  function int take_of(osd_expect entry);
+    int take = entry.last_in_cycle + 1;
+    if (last_out_cycle >= 0 && last_out_cycle + 1 > take) take = last_out_cycle + 1;
+    if (take < CLEAR_CYCLES) take = CLEAR_CYCLES;
+    return take;
+  endfunction
+
+  // registers as the model holds them at the end of the cycle
+  function void record(int cycle);
+    int slot = cycle % HISTORY;
+    bit ended = last_out_cycle == cycle;
+    bit [31:0] status = 0;
+    status[1:0] = in_block + ended;
+    status[2] = ended || (expected.size() > 0 && take_of(expected[0]) <= cycle);
+    status[3] = ended || header_cycle >= 0;
+    status[4] = cycle < CLEAR_CYCLES;
+    status[8] = abort_took;
+    hist_cycle[slot] = cycle;
+    hist_epoch[slot] = resets;
+    hist_status[slot] = status;
+    hist_count[slot][0] = cnt_in;
+    hist_count[slot][1] = cnt_out;
+    hist_count[slot][2] = cnt_drained;
+    hist_count[slot][3] = cnt_failed;
+    hist_irq_status[slot] = irq_status;
+    hist_irq[slot] = |(irq_status & irq_enable);
+  endfunction
+
+  function bit known_at(int cycle);
+    return cycle >= 0 && hist_cycle[cycle % HISTORY] == cycle && hist_epoch[cycle % HISTORY] == resets;
+  endfunction
+
+  // a flag set in cycle E shows in IRQ_STATUS in E+1 and on irq in E+2, and a clear is seen here a cycle late
+  function void check_irq(int cycle);
+    bit match = 0;
+    bit any = 0;
+    if (pending != null || state == TABLE_CHECKING || cycle < quiet_from + 4) return;
+    for (int k = cycle - 3; k < cycle; k++)
+      if (known_at(k)) begin
+        any = 1;
+        if (hist_irq[k % HISTORY] === ctl.irq) match = 1;
+      end
+    if (!any) return;
+    irq_checks++;
+    if (!match && irq_reports++ < 5)
+      osd_log::error($sformatf("irq %b in cycle %0d, IRQ_STATUS and IRQ_ENABLE give %b %b %b over the three cycles before",
+                               ctl.irq, cycle, hist_irq[(cycle - 3) % HISTORY], hist_irq[(cycle - 2) % HISTORY],
+                               hist_irq[(cycle - 1) % HISTORY]));
+  endfunction
+
+  // the read may sample any cycle from its address handshake to its data, and each field is matched on its own
+  // because the specification fixes no common sampling cycle for them
+  function bit in_window(bit [11:0] offset, bit [31:0] data, bit [31:0] mask, int cycle);
+    for (int k = ar_cycle - 1; k <= cycle; k++)
+      if (known_at(k)) begin
+        int slot = k % HISTORY;
+        bit [31:0] want;
+        case (offset)
+          REG_STATUS: want = hist_status[slot];
+          REG_IRQ_STATUS: want = hist_irq_status[slot];
+          REG_CNT_JOBS_IN: want = hist_count[slot][0];
+          REG_CNT_JOBS_OUT: want = hist_count[slot][1];
+          REG_CNT_DRAINED: want = hist_count[slot][2];
+          default: want = hist_count[slot][3];
+        endcase
+        if (((data ^ want) & mask) == 0) return 1;
+      end
+    return 0;
+  endfunction
+
+  function void check_polled(bit [11:0] offset, bit [31:0] data, int cycle);
+    bit [31:0] masks[$];
+    bit good = 1;
+    if (!known_at(cycle)) return;
+    case (offset)
+      REG_STATUS: masks = '{32'h3, 32'h4, 32'h8, 32'h10, 32'h100, ~32'h11F};
+      REG_IRQ_STATUS: masks = (pending != null || cycle < quiet_from + 4) ? '{32'h1, 32'h4, 32'h8, ~32'hF} :
+                              '{32'h1, 32'h2, 32'h4, 32'h8, ~32'hF};
+      default: masks = '{32'hFFFFFFFF};
+    endcase
+    foreach (masks[i]) if (!in_window(offset, data, masks[i], cycle)) good = 0;
+    polls++;
+    if (!good) begin
+      string held = "";
+      for (int k = ar_cycle - 1; k <= cycle; k++)
+        if (known_at(k))
+          held = {held, $sformatf(" %h", offset == REG_STATUS ? hist_status[k % HISTORY] :
+                                          (offset == REG_IRQ_STATUS ? 32'(hist_irq_status[k % HISTORY]) : 32'd0))};
+      osd_log::error($sformatf("s_axil read 0x%03h in flight: %h, not a value the model held from cycle %0d to %0d:%s",
+                               offset, data, ar_cycle - 1, cycle, held));
+      return;
+    end
+    if (offset == REG_STATUS)
+      for (int b = 0; b < 9; b++) if (data[b]) poll_seen[b]++;
+    if (offset != REG_STATUS && offset != REG_IRQ_STATUS && data != 0) count_seen++;
   endfunction
 
   function void sample_axil(int cycle);
@@ -260,7 +387,12 @@ class osd_scoreboard;
         settings.set_word(data);
       end
       REG_IRQ_ENABLE: irq_enable = data[3:0];
-      REG_IRQ_STATUS: irq_status &= ~data[3:0];
+      REG_IRQ_STATUS:
+        for (int b = 0; b < 4; b++)
+          if (data[b]) begin
+            if (irq_event_cycle[b] == cycle) same_cycle_clears[b]++;
+            else irq_status[b] = 0;
+          end
       REG_CNT_CLEAR: begin
         cnt_in = 0;
         cnt_out = 0;
@@ -269,7 +401,11 @@ class osd_scoreboard;
       end
       REG_CONTROL: begin
         if (data[0]) request_commit(cycle);
-        if (data[1]) aborts.push_back(cycle);
+        if (data[1]) begin
+          aborts.push_back(cycle);
+          abort_took = expected.size() > 0 && expected[0].result.status != ST_REJECTED &&
+                       take_of(expected[0]) <= cycle && header_cycle < 0;
+        end
       end
       default: ;
     endcase
@@ -279,6 +415,7 @@ class osd_scoreboard;
     if (!table_free(cycle)) begin
       refused_flag = 1;
       irq_status[3] = 1;
+      irq_event_cycle[3] = cycle;
       return;
     end
     refused_flag = 0;
@@ -304,6 +441,7 @@ class osd_scoreboard;
     pending = null;
     state = committed.state;
     irq_status[1] = 1;
+    quiet_from = seen_cycle;
   endfunction
 
   function int pass_bound();
@@ -316,6 +454,10 @@ class osd_scoreboard;
     bit [11:0] offset = {addr[11:2], 2'b00};
     bit [31:0] want;
     bit known = 1;
+    if (quiet_reads > 0) begin
+      quiet_reads--;
+      return;
+    end
     if (!mapped(addr)) begin
       if (resp !== 2'b10 || data !== 0) osd_log::error($sformatf("s_axil read 0x%03h: %h resp %b, expected SLVERR", addr, data, resp));
       return;
@@ -353,6 +495,14 @@ class osd_scoreboard;
         known = state != TABLE_CHECKING;
         want = state == TABLE_FAILED ? committed.error_loc : 0;
       end
+      REG_STATUS, REG_IRQ_STATUS, REG_CNT_JOBS_IN, REG_CNT_JOBS_OUT, REG_CNT_DRAINED, REG_CNT_FAILED: begin
+        known = 0;
+        if (watch) begin
+          polled_offset = offset;
+          polled_data = data;
+          polled_now = 1;
+        end
+      end
       default: known = 0;
     endcase
     if (known && data !== want)
@@ -383,6 +533,7 @@ class osd_scoreboard;
     if (s_axis.tlast) begin
       incoming.last_in_cycle = cycle;
       incoming.result = model.run(incoming.job);
+      incoming.tied = model.tied;
       if (incoming.result.status == ST_REJECTED) cnt_drained++;
       expected.push_back(incoming);
       incoming = null;
@@ -523,9 +674,11 @@ class osd_scoreboard;
     last_out_cycle = cycle;
     cnt_out++;
     irq_status[0] = 1;
+    irq_event_cycle[0] = cycle;
     if (want.status != ST_SUCCESS) begin
       cnt_failed++;
       irq_status[2] = 1;
+      irq_event_cycle[2] = cycle;
     end
     checked++;
     status_count[want.status]++;
@@ -542,6 +695,7 @@ class osd_scoreboard;
     cov_stalled = stall_cycles > 0;
     result_cg.sample();
     if (want.status == ST_SUCCESS) chosen_count[cov_chosen]++;
+    if (want.status == ST_SUCCESS && entry.tied) tie_count++;
     if (cov_overflow) overflow_count++;
     if (want.status inside {ST_SUCCESS, ST_UNSOLVABLE} && cov_deficiency > 0) deficient_count++;
     if (cov_stalled) stalled_count++;

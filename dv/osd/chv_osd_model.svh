@@ -193,6 +193,7 @@ class osd_model;
   bit overflow;
   int deficiency;
   int chosen_kind;
+  bit tied;
 
   static function osd_result aborted(bit [7:0] tag);
     aborted = new();
@@ -227,6 +228,7 @@ class osd_model;
     overflow = 0;
     deficiency = 0;
     chosen_kind = 0;
+    tied = 0;
 
     // rejection
     if (t.state != TABLE_COMMITTED) begin
@@ -412,7 +414,8 @@ class osd_model;
           best_cost = cost;
           best_cand = number;
           best_x = x;
-        end
+          tied = 0;
+        end else if (cost == best_cost) tied = 1;
       end
     end
     res.candidate = best_cand;

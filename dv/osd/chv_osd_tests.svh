@@ -862,4 +862,456 @@ class osd_tests;
     if (env.sb.both_full == 0) osd_log::error("both job buffers were never full");
     env.check_counters();
   endtask
+  function void pack(osd_table t, bit syndrome[], int values[], output bit [63:0] beats[$]);
+    beats.delete();
+    for (int b = 0; b < t.syndrome_beats(); b++) begin
+      bit [63:0] word;
+      for (int i = 0; i < 64; i++) word[i] = 64 * b + i < t.m ? syndrome[64*b + i] : 1'b0;
+      beats.push_back(word);
+    end
+    for (int b = 0; b < t.soft_beats(); b++) begin
+      bit [63:0] word;
+      for (int i = 0; i < 8; i++) word[8*i +: 8] = 8 * b + i < t.n ? 8'(values[8*b + i]) : 8'd0;
+      beats.push_back(word);
+    end
+  endfunction
+
+  function osd_result predict(osd_table t, bit [63:0] beats[$], int threshold, int limit, int lambda);
+    osd_job job = new();
+    job.beats = beats;
+    job.settings = new();
+    job.settings.threshold = threshold;
+    job.settings.column_limit = limit;
+    job.settings.lambda = lambda;
+    job.table_state = env.sb.table_now();
+    return env.sb.model.run(job);
+  endfunction
+
+  task automatic send_alone(bit [63:0] beats[$], int threshold, int limit, int lambda);
+    int sent = env.source.sent;
+    env.set_settings(threshold, limit, lambda);
+    env.send(env.make_job(beats));
+    while (env.source.sent == sent) @(posedge ctl.clk);
+  endtask
+
+  // check 0 on columns 0 to 3 only, columns 4 and 5 alike on checks 70 and 71, check 79 on none
+  function osd_table cover_table();
+    osd_table t = new();
+    int e = 0;
+    for (int j = 0; j < 96; j++) begin
+      t.ptr[j] = e;
+      if (j < 4) begin
+        t.chk[e++] = 0;
+        t.chk[e++] = 1 + j;
+      end else if (j < 6) begin
+        t.chk[e++] = 70;
+        t.chk[e++] = 71;
+      end else begin
+        int first = osd_knobs::pick(5, 69);
+        int second = 5 + (first - 5 + osd_knobs::pick(1, 64)) % 65;
+        t.chk[e++] = first;
+        t.chk[e++] = second;
+        if (osd_knobs::pick(0, 1)) begin
+          int third;
+          do third = osd_knobs::pick(5, 69); while (third == first || third == second);
+          t.chk[e++] = third;
+        end
+      end
+    end
+    t.ptr[96] = e;
+    for (int k = 97; k < 100; k++) t.ptr[k] = $urandom;
+    t.n = 96;
+    t.m = 80;
+    t.e = e;
+    return t;
+  endfunction
+
+  // a failed job with many rows, then one whose only uncovered check the first job's columns covered
+  task automatic stale_cover();
+    osd_table t = cover_table();
+    int found[4];
+    string names[4] = '{"uncovered after uncovered", "uncovered after unsolvable", "success after uncovered",
+                        "success after unsolvable"};
+    env.load_and_commit(t);
+    for (int round = 0; round < 16; round++) begin
+      bit syndrome[] = new[t.m];
+      int values[] = new[t.n];
+      bit [63:0] first[$];
+      bit [63:0] second[$];
+      osd_result want_first, want_second;
+      bit unsolvable = round % 2;
+      bit solvable_next = (round / 2) % 2;
+
+      // first job, columns 0 to 5 least reliable
+      for (int j = 0; j < t.n; j++) values[j] = j < 6 ? 0 : (j <= 40 ? osd_knobs::pick(1, 20) : osd_knobs::pick(21, 127));
+      repeat (osd_knobs::pick(1, 4)) begin
+        int j = osd_knobs::pick(6, 40);
+        for (int k = t.ptr[j]; k < t.ptr[j+1]; k++) syndrome[t.chk[k]] ^= 1'b1;
+      end
+      if (unsolvable) syndrome[70] = 1;
+      else syndrome[79] = 1;
+      pack(t, syndrome, values, first);
+      want_first = predict(t, first, 127, C_MAX, 4);
+
+      // second job, columns 0 to 3 above the threshold
+      foreach (syndrome[c]) syndrome[c] = 0;
+      if (solvable_next) begin
+        for (int j = 0; j < t.n; j++) values[j] = j >= 6 && j < 14 ? osd_knobs::pick(1, 8) : 127;
+        repeat (osd_knobs::pick(1, 3)) begin
+          int j = osd_knobs::pick(6, 13);
+          for (int k = t.ptr[j]; k < t.ptr[j+1]; k++) syndrome[t.chk[k]] ^= 1'b1;
+        end
+        pack(t, syndrome, values, second);
+        want_second = predict(t, second, 126, 8, 4);
+      end else begin
+        for (int j = 0; j < t.n; j++) values[j] = j < 4 ? 127 : (j <= 40 ? osd_knobs::pick(1, 20) : osd_knobs::pick(21, 127));
+        repeat (osd_knobs::pick(0, 3)) begin
+          int j = osd_knobs::pick(6, 40);
+          for (int k = t.ptr[j]; k < t.ptr[j+1]; k++) syndrome[t.chk[k]] ^= 1'b1;
+        end
+        syndrome[0] = 1;
+        pack(t, syndrome, values, second);
+        want_second = predict(t, second, 126, C_MAX, 4);
+      end
+
+      if (want_first.status == (unsolvable ? ST_UNSOLVABLE : ST_UNCOVERED) && want_first.rows > 16 &&
+          (solvable_next ? want_second.status == ST_SUCCESS && want_second.rows < want_first.rows :
+                           want_second.status == ST_UNCOVERED))
+        found[2 * solvable_next + unsolvable]++;
+      send_alone(first, 127, C_MAX, 4);
+      if (solvable_next) send_alone(second, 126, 8, 4);
+      else send_alone(second, 126, C_MAX, 4);
+      env.drain();
+    end
+    foreach (found[i]) begin
+      osd_log::info($sformatf("%s: %0d", names[i], found[i]));
+      if (found[i] == 0) osd_log::error($sformatf("no case of %s", names[i]));
+    end
+    env.check_counters();
+  endtask
+
+  // STATUS, IRQ_STATUS and the counters read while jobs, aborts and clears go on
+  task automatic poll();
+    osd_table t = osd_gen::random_table(120, 70, 6, 1);
+    bit done = 0;
+    env.load_and_commit(t);
+    env.write_reg(REG_IRQ_ENABLE, 32'hf);
+    env.sb.watch = 1;
+    env.knobs.ready_pct = 50;
+    env.knobs.max_stall = 20;
+    fork
+      begin
+        jobs_on(t, 80);
+        env.drain();
+        done = 1;
+      end
+      while (!done) begin
+        bit [31:0] value;
+        int choice = osd_knobs::pick(0, 59);
+        if (choice == 0) env.write_reg(REG_CONTROL, 32'h2);
+        else if (choice <= 2) env.write_reg(REG_IRQ_STATUS, osd_knobs::pick(0, 15));
+        else if (choice <= 4) env.write_reg(REG_IRQ_ENABLE, osd_knobs::pick(0, 15));
+        else if (choice <= 6) env.write_reg(REG_CNT_CLEAR, 32'h0);
+        else if (choice <= 16) env.read_reg(REG_IRQ_STATUS, value);
+        else if (choice <= 22) env.read_reg(REG_CNT_JOBS_IN, value);
+        else if (choice <= 28) env.read_reg(REG_CNT_JOBS_OUT, value);
+        else if (choice <= 31) env.read_reg(REG_CNT_DRAINED, value);
+        else if (choice <= 34) env.read_reg(REG_CNT_FAILED, value);
+        else env.read_reg(REG_STATUS, value);
+      end
+    join
+    env.sb.watch = 0;
+    osd_log::info($sformatf("%0d reads in flight, irq checked in %0d cycles, STATUS bits 0 to 3 and 8 seen %0d %0d %0d %0d %0d, counts seen %0d",
+                            env.sb.polls, env.sb.irq_checks, env.sb.poll_seen[0], env.sb.poll_seen[1], env.sb.poll_seen[2],
+                            env.sb.poll_seen[3], env.sb.poll_seen[8], env.sb.count_seen));
+    foreach (env.sb.poll_seen[b])
+      if (b inside {0, 1, 2, 3, 8} && env.sb.poll_seen[b] == 0) osd_log::error($sformatf("no STATUS read showed bit %0d set", b));
+    if (env.sb.count_seen == 0) osd_log::error("no counter read in flight was above zero");
+    if (env.sb.irq_checks == 0) osd_log::error("irq never checked");
+    env.write_reg(REG_IRQ_STATUS, 32'hf);
+    env.check_counters();
+  endtask
+
+  // a read and a write of the same register presented in one cycle, with the read expected first
+  task automatic read_write_together(bit [11:0] read_addr, bit [11:0] write_addr, bit [31:0] data, bit [31:0] earlier);
+    bit [31:0] value;
+    virtual osd_axil_if vif = env.axil.vif;
+    env.axil.lock.get();
+    env.sb.quiet_reads = 1;
+    @(posedge ctl.clk);
+    vif.araddr <= read_addr;
+    vif.arvalid <= 1;
+    vif.rready <= 1;
+    vif.awaddr <= write_addr;
+    vif.awvalid <= 1;
+    vif.wdata <= data;
+    vif.wstrb <= 4'hf;
+    vif.wvalid <= 1;
+    vif.bready <= 1;
+    fork
+      begin
+        do @(posedge ctl.clk); while (!(vif.arvalid && vif.arready));
+        vif.arvalid <= 0;
+        do @(posedge ctl.clk); while (!(vif.rvalid && vif.rready));
+        value = vif.rdata;
+        vif.rready <= 0;
+      end
+      begin
+        do @(posedge ctl.clk); while (!(vif.awvalid && vif.awready));
+        vif.awvalid <= 0;
+      end
+      begin
+        do @(posedge ctl.clk); while (!(vif.wvalid && vif.wready));
+        vif.wvalid <= 0;
+      end
+      begin
+        do @(posedge ctl.clk); while (!(vif.bvalid && vif.bready));
+        vif.bready <= 0;
+      end
+    join
+    env.axil.lock.put();
+    if (value !== earlier)
+      osd_log::error($sformatf("read of 0x%03h with a write of 0x%03h waiting: %h, the value before the write is %h",
+                               read_addr, write_addr, value, earlier));
+  endtask
+
+  task automatic wait_pass();
+    bit [31:0] status, location;
+    int guard = 0;
+    if (env.sb.pending == null) return;
+    do begin
+      env.read_reg(REG_TABLE_STATUS, status);
+      guard++;
+    end while (status[1:0] == TABLE_CHECKING && guard < 5000);
+    env.read_reg(REG_TABLE_ERR_LOC, location);
+    env.sb.pass_ended(status, location, ctl.cycle);
+  endtask
+
+  task automatic axil_order();
+    osd_table t = osd_gen::random_table(200, 120, 8, 1);
+    bit [63:0] beats[$];
+    int rows, both = 0;
+    env.knobs.axil_delay = 0;
+    env.load_and_commit(t);
+    env.set_settings(127, C_MAX, 16);
+    jobs_on(t, 6, 1);
+    env.drain();
+
+    // read first, for registers the write changes
+    for (int round = 0; round < 4; round++) begin
+      osd_settings other = new();
+      other.threshold = osd_knobs::pick(0, 127);
+      other.column_limit = osd_knobs::pick(1, C_MAX);
+      other.lambda = osd_knobs::pick(0, 16);
+      read_write_together(REG_SETTINGS, REG_SETTINGS, other.word(), env.sb.settings.word());
+      read_write_together(REG_IRQ_ENABLE, REG_IRQ_ENABLE, osd_knobs::pick(0, 15), env.sb.irq_enable);
+      read_write_together(REG_TABLE_N, REG_TABLE_N, osd_knobs::pick(0, 16'hffff), env.sb.table_n);
+      read_write_together(REG_IRQ_STATUS, REG_IRQ_STATUS, 32'hf, env.sb.irq_status);
+      read_write_together(REG_CNT_JOBS_IN, REG_CNT_CLEAR, 32'h0, env.sb.cnt_in);
+      env.check_counters();
+      env.set_settings(127, C_MAX, 16);
+      jobs_on(t, 2, 1);
+      env.drain();
+    end
+
+    // commit and abort in one write, idle, then with a job in the core
+    env.write_reg(REG_TABLE_N, t.n);
+    env.write_reg(REG_CONTROL, 32'h3);
+    wait_pass();
+    check_abort_status(0);
+    if (env.sb.state != TABLE_COMMITTED) osd_log::error("commit with abort while idle did not commit");
+    if (!find_job(t, ST_SUCCESS, 127, C_MAX, 16, R_MAX + 1, beats, rows)) begin
+      osd_log::error("no solvable job found");
+      return;
+    end
+    for (int round = 0; round < 4; round++) begin
+      int took = env.sb.aborts_took;
+      env.send(env.make_job(beats));
+      while (env.sb.expected.size() == 0) @(posedge ctl.clk);
+      repeat (osd_knobs::pick(2, 40)) @(posedge ctl.clk);
+      if (env.sb.header_cycle >= 0) osd_log::info("header already presented");
+      env.write_reg(REG_CONTROL, 32'h3);
+      env.drain();
+      check_abort_status(env.sb.aborts_took != took);
+      if (env.sb.aborts_took != took && env.sb.refused_flag) both++;
+      env.check_counters();
+    end
+    osd_log::info($sformatf("commit refused and abort taken in one write: %0d", both));
+    if (both == 0) osd_log::error("no write both refused a commit and aborted a job");
+    env.write_reg(REG_CONTROL, 32'h1);
+    wait_pass();
+    env.check_counters();
+  endtask
+
+  // single, pair and tied winners by the model from soft values near one another
+  task automatic candidates();
+    osd_table t = osd_gen::random_table(48, 24, 4, 0);
+    int found[3];
+    env.load_and_commit(t);
+    for (int attempt = 0; attempt < 4000 && (found[0] < 6 || found[1] < 6 || found[2] < 6); attempt++) begin
+      bit syndrome[] = new[t.m];
+      int values[] = new[t.n];
+      bit [63:0] beats[$];
+      osd_result want;
+      int spread = osd_knobs::pick(0, 2) == 0 ? 0 : osd_knobs::pick(1, 60);
+      int lambda = osd_knobs::pick(2, 16);
+      int kind;
+      for (int j = 0; j < t.n; j++) values[j] = 10 + osd_knobs::pick(0, spread);
+      repeat (osd_knobs::pick(1, 4)) begin
+        int j = osd_knobs::pick(0, t.n - 1);
+        for (int k = t.ptr[j]; k < t.ptr[j+1]; k++) syndrome[t.chk[k]] ^= 1'b1;
+      end
+      pack(t, syndrome, values, beats);
+      want = predict(t, beats, 127, C_MAX, lambda);
+      if (want.status != ST_SUCCESS) continue;
+      kind = env.sb.model.tied ? 2 : env.sb.model.chosen_kind - 1;
+      if (kind < 0 || found[kind] >= 6) continue;
+      found[kind]++;
+      send_alone(beats, 127, C_MAX, lambda);
+    end
+    env.drain();
+    osd_log::info($sformatf("successes chosen single %0d, pair %0d, tied %0d", env.sb.chosen_count[1], env.sb.chosen_count[2],
+                            env.sb.tie_count));
+    if (env.sb.chosen_count[1] == 0) osd_log::error("no success chose a single");
+    if (env.sb.chosen_count[2] == 0) osd_log::error("no success chose a pair");
+    if (env.sb.tie_count == 0) osd_log::error("no success with a tie of cost");
+    env.check_counters();
+  endtask
+
+  // register write with both valids raised in cycle at
+  task automatic write_at(bit [11:0] addr, bit [31:0] data, int at);
+    virtual osd_axil_if vif = env.axil.vif;
+    env.axil.lock.get();
+    while (ctl.cycle < at - 1) @(posedge ctl.clk);
+    vif.awaddr <= addr;
+    vif.awvalid <= 1;
+    vif.wdata <= data;
+    vif.wstrb <= 4'hf;
+    vif.wvalid <= 1;
+    vif.bready <= 1;
+    fork
+      begin
+        do @(posedge ctl.clk); while (!(vif.awvalid && vif.awready));
+        vif.awvalid <= 0;
+      end
+      begin
+        do @(posedge ctl.clk); while (!(vif.wvalid && vif.wready));
+        vif.wvalid <= 0;
+      end
+    join
+    do @(posedge ctl.clk); while (!(vif.bvalid && vif.bready));
+    vif.bready <= 0;
+    env.axil.lock.put();
+  endtask
+
+  task automatic expect_irq(string what);
+    bit [31:0] value;
+    repeat (4) @(posedge ctl.clk);
+    env.read_reg(REG_IRQ_STATUS, value);
+    if (value !== 32'(env.sb.irq_status)) osd_log::error($sformatf("%s: IRQ_STATUS %h, expected %h", what, value, env.sb.irq_status));
+    if (ctl.irq !== |(env.sb.irq_status & env.sb.irq_enable))
+      osd_log::error($sformatf("%s: irq %b with IRQ_STATUS %h and IRQ_ENABLE %h", what, ctl.irq, env.sb.irq_status,
+                               env.sb.irq_enable));
+  endtask
+
+  task automatic interrupts();
+    osd_table t = osd_gen::random_table(100, 60, 6, 1);
+    bit [63:0] beats[$];
+    int rows, latency, issue;
+    virtual osd_stream_if m_vif = env.sink.vif;
+    env.knobs.axil_delay = 0;
+    env.knobs.gap_pct = 0;
+    env.load_and_commit(t);
+    if (!find_job(t, ST_SUCCESS, 127, C_MAX, 4, R_MAX + 1, beats, rows)) begin
+      osd_log::error("no solvable job found");
+      return;
+    end
+    env.sb.watch = 1;
+
+    // each bit by its event, alone in IRQ_ENABLE, then cleared
+    for (int bit_number = 0; bit_number < 4; bit_number++) begin
+      env.write_reg(REG_IRQ_STATUS, 32'hf);
+      env.write_reg(REG_IRQ_ENABLE, 1 << bit_number);
+      expect_irq("cleared");
+
+      // done
+      send_alone(beats, 127, C_MAX, 4);
+      env.drain();
+      expect_irq("done");
+
+      // error and done by a rejected job
+      send_alone(beats, 127, 0, 4);
+      env.drain();
+      expect_irq("error");
+
+      // refused while a job is in the block
+      env.set_settings(127, C_MAX, 4);
+      env.send(env.make_job(beats));
+      while (env.sb.in_block == 0) @(posedge ctl.clk);
+      env.write_reg(REG_CONTROL, 32'h1);
+      env.drain();
+      expect_irq("refused");
+
+      // commit
+      env.write_reg(REG_CONTROL, 32'h1);
+      wait_pass();
+      expect_irq("commit");
+
+      // clear the enabled bit alone, then the rest
+      env.write_reg(REG_IRQ_STATUS, 1 << bit_number);
+      expect_irq("enabled bit cleared");
+      env.write_reg(REG_IRQ_STATUS, 32'hf);
+      expect_irq("all cleared");
+    end
+
+    // write latency with the bus idle
+    env.write_reg(REG_IRQ_ENABLE, 32'hf);
+    issue = ctl.cycle + 8;
+    write_at(REG_IRQ_STATUS, 32'h0, issue);
+    latency = env.sb.last_perform - issue;
+    osd_log::info($sformatf("write performed %0d cycles after its valid", latency));
+
+    // last result beat and a clear of done or error in one cycle, aimed around the perform cycle
+    env.knobs.manual_ready = 1;
+    m_vif.tready <= 0;
+    for (int round = 0; round < 10; round++) begin
+      int offset = round % 5 - 2;
+      bit rejected = round >= 5;
+      int target = rejected ? 2 : 0;
+      int last_beat;
+      env.write_reg(REG_IRQ_STATUS, 32'hf);
+      env.set_settings(127, rejected ? 0 : C_MAX, 4);
+      env.send(env.make_job(beats));
+      while (env.sb.header_cycle < 0) @(posedge ctl.clk);
+
+      // every beat but the last, one per two cycles so the monitor has counted it
+      while (env.sb.expected.size() > 0 && env.sb.out_beats.size() + 1 < env.sb.expected[0].result.beats()) begin
+        m_vif.tready <= 1;
+        @(posedge ctl.clk);
+        m_vif.tready <= 0;
+        @(posedge ctl.clk);
+      end
+      issue = ctl.cycle + 6;
+      last_beat = issue + latency + offset;
+      fork
+        write_at(REG_IRQ_STATUS, 1 << target, issue);
+        begin
+          while (ctl.cycle < last_beat - 1) @(posedge ctl.clk);
+          m_vif.tready <= 1;
+          @(posedge ctl.clk);
+          m_vif.tready <= 0;
+        end
+      join
+      env.drain();
+      expect_irq("event and clear");
+    end
+    env.knobs.manual_ready = 0;
+    env.sb.watch = 0;
+    osd_log::info($sformatf("clears in the cycle of their event: done %0d, error %0d", env.sb.same_cycle_clears[0],
+                            env.sb.same_cycle_clears[2]));
+    if (env.sb.same_cycle_clears[0] == 0) osd_log::error("no clear of done in the cycle of a last beat");
+    if (env.sb.same_cycle_clears[2] == 0) osd_log::error("no clear of error in the cycle of a failed result");
+    env.write_reg(REG_IRQ_STATUS, 32'hf);
+    env.check_counters();
+  endtask
 endclass

@@ -180,6 +180,11 @@ module tb_osd_top;
       "reset_start": tests.reset_start();
       "reset_traffic": tests.reset_traffic();
       "traffic": tests.traffic();
+      "stale_cover": tests.stale_cover();
+      "poll": tests.poll();
+      "axil_order": tests.axil_order();
+      "candidates": tests.candidates();
+      "interrupts": tests.interrupts();
       default: osd_log::error($sformatf("unknown test %s", name));
     endcase
     finish_test(name);
