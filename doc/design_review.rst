@@ -482,9 +482,10 @@ specification. The three faults below are in the specification.
      - The array, the pivot flags and the covered flags are cleared in the
        build's first cycle.
      - ``after_fail`` and ``tb_osd_elim`` cover the array and pivot flags.
-       The covered-flag case is not yet covered, because the job after a
-       failure in ``after_fail`` is always a success, and ``tb_osd_elim``
-       reaches it only by chance, with no count.
+       ``stale_cover`` covers the covered flags with an uncovered job whose
+       only uncovered check was covered by the columns of the uncovered or
+       unsolvable job before it, and a solvable job with fewer rows after
+       each, every pair counted and required.
    * - O5
      - An abort written while m_axis stalled after a success header and 10
        of 64 correction beats could not end the job without cutting the

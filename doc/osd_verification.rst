@@ -94,10 +94,38 @@ The scoreboard checks the following.
   zero data and ``SLVERR``, ``bid`` and ``rid``.
 * ``s_axis_tready`` within a packet, and at most two jobs in the block.
 * Counters, ``IRQ_STATUS``, ``STATUS`` and ``irq`` at quiet points.
+* In the tests that poll, every read of ``STATUS``, ``IRQ_STATUS`` and the
+  four counters while jobs are in flight, and ``irq`` in every cycle, against
+  the values the scoreboard held in each cycle (see below).
 * Ready, valid and ``irq`` low in reset and in cycle 0, and no unknown value
   on a ready, valid or ``irq`` output, or on a payload while its valid is high.
 
 A test fails when results are missing at its end or when it checked no result.
+
+In-flight register checks
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The scoreboard records, at the end of every cycle, the ``STATUS`` bits, the
+interrupt flags, the ``irq`` level and the four counters that the
+specification gives for that cycle. A job buffer is counted from the job's
+first beat through its last result beat, the core is busy from the take cycle
+T through the last result beat, and a result is being sent from the first
+cycle of its header. ``STATUS`` bit 8 follows each abort request from the
+cycle after it, with the outcome decided from the header cycle seen on the
+port.
+
+The specification gives no read latency, so a read may return the value of
+any cycle from the cycle before its address handshake through its data
+handshake. Each ``STATUS`` field and each ``IRQ_STATUS`` bit is matched on its
+own within that window, because no common sampling cycle is specified. The
+``irq`` output must equal the OR of the enabled flags of one of the three
+cycles before, which allows for the registered flag, the registered output and
+a write that the monitor sees one cycle late. Both checks pause while a check
+pass runs, because the scoreboard learns the end of a pass only when the test
+reads ``TABLE_STATUS``.
+
+An interrupt event and a write-one-to-clear of the same bit performed in the
+same cycle leave the bit set.
 
 Tests
 -----
@@ -140,6 +168,33 @@ Test                 Contents
 ``traffic``          stray packets of wrong length, both job buffers full
                      under heavy backpressure, settings written in the cycle
                      of a first beat
+``stale_cover``      a table in which check 0 lies only on columns 0 to 3.
+                     An uncovered job and an unsolvable job with many rows
+                     and columns 0 to 3 in their lists are each followed by
+                     a job that leaves columns 0 to 3 above the threshold and
+                     has check 0 in its residual, so it must end uncovered,
+                     and by a solvable job with fewer rows. Each of the four
+                     pairs is counted and required
+``poll``             random jobs, settings, aborts, counter clears and
+                     interrupt writes under backpressure, with ``STATUS``,
+                     ``IRQ_STATUS`` and the counters read throughout and
+                     ``irq`` checked in every cycle. Each of ``STATUS`` bits
+                     0 to 3 and 8 must be seen set, and a counter above zero
+``axil_order``       a read and a write presented in the same cycle (the read
+                     of ``SETTINGS``, ``IRQ_ENABLE``, ``TABLE_N``,
+                     ``IRQ_STATUS`` and ``CNT_JOBS_IN`` must return the value
+                     before the write), and ``CONTROL`` writes with both
+                     commit and abort, while idle and with a job in the core
+``candidates``       soft values of close magnitudes on a rank-deficient
+                     table, chosen by the model so that OSD-CS wins with a
+                     single column, with a pair, and with a later candidate
+                     of equal cost. Each of the three is counted in the
+                     results and required
+``interrupts``       each ``IRQ_STATUS`` bit set by its event with only that
+                     bit enabled, ``irq`` and the flags checked after every
+                     event, clears of one bit and of all, and a clear of
+                     done or error aimed at the cycle of the last result
+                     beat, with the beat released from the sink by the test
 ===================  ==========================================================
 
 The case file of a decoding window ends with the Z logical operators of the
@@ -246,6 +301,7 @@ Not covered
 
 Internal errors cannot be provoked at the ports, so status 3 is checked only
 for its absence. The exact cycle at which the check pass ends is not specified,
-so no job starts while a pass may be ending. ``STATUS`` bits 0 to 3 are checked
-only at quiet points. Register reads and writes are issued one at a time, so a
-read and a write waiting together are not exercised.
+so no job starts while a pass may be ending, and ``irq`` and the commit flag
+are not checked while a pass runs. The commit and refused flags are register
+events that cannot meet a clear in one cycle, so only done and error are
+cleared in the cycle of their event.
