@@ -371,8 +371,9 @@ reviewed after they were written, independently of their design. Cases were
 worked by hand through the specification and the RTL, the cycle
 bound and the phase budgets were recomputed with the Python reference, and
 P1 and P3 were run as scratch tests of the post-processor testbench in the
-large build. The review found no case in which the RTL departs from the
-specification. The three faults below are in the specification.
+large build. The three faults below are in the specification. Working P3
+through the RTL afterwards showed that a table beat offered in the first
+reset cycle was still written, which the specification forbids.
 
 .. list-table::
    :header-rows: 1
@@ -428,9 +429,12 @@ specification. The three faults below are in the specification.
      - medium
      - Fixed in the specification. The Clock and reset section states that
        the beats taken before the reset stay written, so a host whose write
-       was cut by a reset must write the table again before it commits.
-     - None. ``reset_traffic`` cuts a burst that rewrites the committed
-       table with the same contents, so the mixed table cannot show.
+       was cut by a reset must write the table again before it commits. The
+       table no longer writes a beat offered while the reset is low, and the
+       checker ``no_write_in_reset`` holds it.
+     - ``reset_traffic`` with ``no_write_in_reset``. No test commits the
+       mixed table, because ``reset_traffic`` cuts a burst that rewrites the
+       committed table with the same contents.
 
 .. list-table:: Findings of the architecture review
    :header-rows: 1
