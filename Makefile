@@ -2,6 +2,7 @@ include tools/tools.mk
 
 TOP = chv_top
 BUILDS = large small
+OSD_BUILDS = osd_large osd_small
 PYTHON ?= python3
 TEST_ARGS ?=
 
@@ -9,9 +10,9 @@ export SIM SIM_COMPILE SIM_RUN PYTHON
 
 .PHONY: lint elab synth cases test mutants coverage formal pnr eqcheck gatesim gatesim-routed clean
 
-lint: $(addprefix lint-,$(BUILDS) reduced) $(addprefix lint-tb-,$(BUILDS))
+lint: $(addprefix lint-,$(BUILDS) reduced $(OSD_BUILDS)) $(addprefix lint-tb-,$(BUILDS))
 
-elab: $(addprefix elab-,$(BUILDS))
+elab: $(addprefix elab-,$(BUILDS) $(OSD_BUILDS))
 
 synth: $(addprefix synth-,$(BUILDS))
 
@@ -36,6 +37,11 @@ lint-tb-%: rtl/chv_%.f
 elab-%: rtl/chv_%.f
 	$(call check_tools,$(ELAB_TOOLS))
 	$(call ELAB_CMD,$<,$(TOP))
+
+# the post-processor has a top level, constraints and path groups of its own
+$(addprefix lint-,$(OSD_BUILDS)) $(addprefix elab-,$(OSD_BUILDS)) $(addprefix synth-,$(OSD_BUILDS)): TOP = chv_osd_top
+$(addprefix synth-,$(OSD_BUILDS)): SYNTH_SDC = syn/chv_osd_top.sdc
+$(addprefix synth-,$(OSD_BUILDS)): SYNTH_PATHS = syn/osd_timing_paths.tcl
 
 synth-%: rtl/chv_%.f
 	$(call check_tools,$(SYNTH_TOOLS))
