@@ -10,7 +10,7 @@ export SIM SIM_COMPILE SIM_RUN PYTHON
 
 .PHONY: lint elab synth cases test mutants coverage formal pnr eqcheck gatesim gatesim-routed clean
 
-lint: $(addprefix lint-,$(BUILDS) reduced $(OSD_BUILDS)) $(addprefix lint-tb-,$(BUILDS))
+lint: $(addprefix lint-,$(BUILDS) reduced $(OSD_BUILDS)) $(addprefix lint-tb-,$(BUILDS) $(OSD_BUILDS))
 
 elab: $(addprefix elab-,$(BUILDS) $(OSD_BUILDS))
 
@@ -42,6 +42,7 @@ elab-%: rtl/chv_%.f
 $(addprefix lint-,$(OSD_BUILDS)) $(addprefix elab-,$(OSD_BUILDS)) $(addprefix synth-,$(OSD_BUILDS)): TOP = chv_osd_top
 $(addprefix synth-,$(OSD_BUILDS)): SYNTH_SDC = syn/chv_osd_top.sdc
 $(addprefix synth-,$(OSD_BUILDS)): SYNTH_PATHS = syn/osd_timing_paths.tcl
+$(addprefix lint-tb-,$(OSD_BUILDS)): TB_BENCHES = dv/osd/tb_osd_top.f:tb_osd_top
 
 synth-%: rtl/chv_%.f
 	$(call check_tools,$(SYNTH_TOOLS))
