@@ -100,6 +100,7 @@ gatesim-routed:
 
 cases:
 	$(PYTHON) dv/py/gen_cases.py
+	$(PYTHON) dv/py/osd_cases.py
 
 test:
 	$(call check_tools,$(SIM_TOOLS))
