@@ -8,6 +8,7 @@ set threads 1
 set defines {}
 set libs {}
 set lefs {}
+set kept_modules {}
 
 foreach {option value} $argv {
   switch -- $option {
@@ -21,6 +22,7 @@ foreach {option value} $argv {
     -define { lappend defines $value }
     -lib { lappend libs $value }
     -lef { lappend lefs $value }
+    -keep { lappend kept_modules $value }
     default { error "synth.tcl: unknown option $option" }
   }
 }
@@ -92,6 +94,11 @@ foreach define $defines {
   lappend read_options -define $define
 }
 set_design_rules -same_polarity
+
+# units keep the names and ports of the text, each built in its place
+if {[llength $kept_modules] > 0} {
+  set_keep_hierarchy -in_place {*}$kept_modules
+}
 read_rtl -top $top {*}$read_options $sources
 read_sdc $sdc
 

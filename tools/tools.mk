@@ -42,14 +42,14 @@ SIM_START_RANDOM = --two-state=random:{seed} --two-state-module $(TOP) --two-sta
 endif
 export SIM_START_RANDOM
 
-# synthesis on IHP SG13G2 at the slow corner, $(call ...,file list,top,netlist,stages folder)
+# synthesis on IHP SG13G2 at the slow corner, $(call ...,file list,top,netlist,stages folder,kept modules)
 include syn/sram_macros.mk
 STDCELL_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell
 SYNTH_LIBS = $(STDCELL_DIR)/lib/sg13g2_stdcell_slow_1p08V_125C.lib $(SRAM_SLOW_LIBS)
 SYNTH_LEFS = $(STDCELL_DIR)/lef/sg13g2_tech.lef $(STDCELL_DIR)/lef/sg13g2_stdcell.lef $(SRAM_LEFS)
 SYNTH_CMD = $(GATESYN) tools/synth.tcl -top $(2) -f $(1) -o $(3) -sdc syn/chv_top.sdc -paths syn/timing_paths.tcl \
 	-threads $(NPROC) -define CHV_SRAM_MACROS $(addprefix -lib ,$(SYNTH_LIBS)) $(addprefix -lef ,$(SYNTH_LEFS)) \
-	$(if $(4),-stages $(4))
+	$(if $(4),-stages $(4)) $(addprefix -keep ,$(5))
 
 # line, branch and cover-point coverage, filled in like the simulation templates
 VERILATOR_COVERAGE ?= verilator_coverage
@@ -63,12 +63,13 @@ COV_ANNOTATE = $(VERILATOR_COVERAGE) --annotate {folder} --annotate-min 1 {input
 export COV_MERGE COV_ANNOTATE
 
 # layout by the stock flow on the synthesized netlist, $(call PNR_CMD,build,netlist,work folder)
+# in a hierarchical layout no step may add module ports, so that every unit keeps the ports of its text
 FLOW_HOME ?= /opt/orfs/flow
 PNR_CORES ?= 4
 PNR_TOOLS = $(GATESYN) $(LAYPNR)
 PNR_CMD = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk CHV_BUILD=$(1) \
 	WORK_HOME=$(CURDIR)/$(3) SYNTH_NETLIST_FILES=$(CURDIR)/$(2) OPENROAD_EXE=$$(command -v $(LAYPNR)) \
-	NUM_CORES=$(PNR_CORES)
+	NUM_CORES=$(PNR_CORES) PNR_KEEP_MODULES=1
 
 # equivalence of a routed netlist to the RTL
 # the checker refuses inputs in its working folder and paths through links,
@@ -79,11 +80,12 @@ EQ_WALL_S ?= 5400
 comma := ,
 empty :=
 space := $(empty) $(empty)
-# $(call EQ_PREPARE_CMD,rtl file list,top,netlist,stages folder,work folder)
+# modules in the last argument are black boxes on both sides, compared at their pins
+# $(call EQ_PREPARE_CMD,rtl file list,top,netlist,stages folder,work folder,boxed modules)
 EQ_PREPARE_CMD = rm -rf $(5) && mkdir -p $(5)/in && \
-	$(GATESYN) ref --top $(2) $(addprefix --lib ,$(SYNTH_LIBS)) -D CHV_SRAM_MACROS -f $(1) \
+	$(GATESYN) ref --top $(2) $(addprefix --lib ,$(SYNTH_LIBS)) $(addprefix --blackbox ,$(6)) -D CHV_SRAM_MACROS -f $(1) \
 	  -o $(5)/in/ref.v --findings $(5)/in/ref.found && \
-	cp $(3) $(5)/in/net.v && cp -r $(4) $(5)/in/stages && \
+	$(if $(6),$(PYTHON) tools/boxed_netlist.py $(3) $(5)/in/net.v $(6),cp $(3) $(5)/in/net.v) && cp -r $(4) $(5)/in/stages && \
 	sed -e 's|@TOP@|$(2)|' -e 's|@LIBS@|$(subst $(space),"$(comma) ",$(strip $(SYNTH_LIBS)))|' \
 	  -e 's|@THREADS@|$(EQ_THREADS)|' -e 's|@WALL@|$(EQ_WALL_S)|' tools/eqcheck_job.yaml > $(5)/job.yaml
 # exit 0 proves the netlist equal, 1 finds a difference, 2 gives no answer
