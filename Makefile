@@ -15,6 +15,11 @@ elab: $(addprefix elab-,$(BUILDS))
 
 synth: $(addprefix synth-,$(BUILDS))
 
+# builds that keep their units apart through synthesis and layout, and are proved unit by unit
+UNITS = chv_regs_q chv_code chv_cnu chv_vnu chv_synd chv_bt chv_osc
+export CHV_UNIT_BUILDS = reduced
+kept_units = $(if $(filter $(1),$(CHV_UNIT_BUILDS)),$(UNITS))
+
 lint-%: rtl/chv_%.f
 	$(call check_tools,$(LINT_TOOLS))
 	@mkdir -p build/lint
@@ -29,7 +34,7 @@ synth-%: rtl/chv_%.f
 	$(call check_tools,$(SYNTH_TOOLS))
 	@mkdir -p build/syn
 	rm -rf build/syn/$(TOP)_$*.stages
-	$(call SYNTH_CMD,$<,$(TOP),build/syn/$(TOP)_$*.v,build/syn/$(TOP)_$*.stages)
+	$(call SYNTH_CMD,$<,$(TOP),build/syn/$(TOP)_$*.v,build/syn/$(TOP)_$*.stages,$(call kept_units,$*))
 
 # layout, its pass check, equivalence of the routed netlist and the gate-level test
 PNR_BUILDS ?= small reduced
@@ -59,7 +64,17 @@ eqcheck-%:
 	$(call check_tools,$(EQ_TOOLS))
 	@test -f $(call routed_netlist,$*) || { echo "no routed netlist of build $*, run make pnr-$*" >&2; exit 1; }
 	@test -d build/syn/$(TOP)_$*.stages || { echo "no synthesis stages of build $*, run make pnr-$*" >&2; exit 1; }
-	$(call EQ_PREPARE_CMD,rtl/chv_$*.f,$(TOP),$(call routed_netlist,$*),build/syn/$(TOP)_$*.stages,build/eq/$*)
+	$(if $(call kept_units,$*),$(MAKE) -k $(call unit_proofs,$*),$(call EQ_PREPARE_CMD,rtl/chv_$*.f,$(TOP),$(call routed_netlist,$*),build/syn/$(TOP)_$*.stages,build/eq/$*) && $(call EQ_CMD,build/eq/$*))
+
+# one proof for each unit, in its place in the top with the other units as black boxes,
+# and one for the top with every unit boxed, each with its own folder and time budget
+unit_proofs = $(addprefix eqcheck-$(1)-,$(TOP) $(UNITS))
+proof_build = $(firstword $(subst -, ,$(1)))
+proof_unit = $(patsubst $(call proof_build,$(1))-%,%,$(1))
+
+$(foreach build,$(CHV_UNIT_BUILDS),$(call unit_proofs,$(build))): eqcheck-%:
+	$(call check_tools,$(EQ_TOOLS))
+	$(call EQ_PREPARE_CMD,rtl/chv_$(call proof_build,$*).f,$(TOP),$(call routed_netlist,$(call proof_build,$*)),build/syn/$(TOP)_$(call proof_build,$*).stages,build/eq/$*,$(filter-out $(call proof_unit,$*),$(UNITS)))
 	$(call EQ_CMD,build/eq/$*)
 
 GATE_TEST ?= ^plain_and_search$$

@@ -2,7 +2,15 @@ set clock_period 15.625
 
 # the block sits inside a chip, so each side of a port path gets 30% of the period
 set io_max_delay [expr {0.3 * $clock_period}]
-set io_min_delay 0.2
+
+# The neighbouring registers hang on the same clock tree as the block's own,
+# so their clock reaches them about as late. The minimum delays count that
+# insertion delay, taken as the least latency of the block's own tree at
+# either corner, beside 0.2 ns of clock to output or of hold outside. An output
+# must then hold past the clock edge at the port, so its minimum is negative.
+set neighbour_latency 1.0
+set input_min_delay [expr {$neighbour_latency + 0.2}]
+set output_min_delay [expr {0.2 - $neighbour_latency}]
 
 create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_uncertainty 0.25 [get_clocks clk]
@@ -10,9 +18,9 @@ set_clock_uncertainty 0.25 [get_clocks clk]
 # rst_n is a synchronous reset and is timed like any other data input
 set data_inputs [all_inputs -no_clocks]
 set_input_delay -clock clk -max $io_max_delay $data_inputs
-set_input_delay -clock clk -min $io_min_delay $data_inputs
+set_input_delay -clock clk -min $input_min_delay $data_inputs
 set_output_delay -clock clk -max $io_max_delay [all_outputs]
-set_output_delay -clock clk -min $io_min_delay [all_outputs]
+set_output_delay -clock clk -min $output_min_delay [all_outputs]
 
 set_driving_cell -lib_cell sg13g2_buf_2 $data_inputs
 set_load 0.02 [all_outputs]

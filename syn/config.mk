@@ -16,6 +16,11 @@ export VERILOG_INCLUDE_DIRS = $(addprefix $(CHV_ROOT)/,$(subst +, ,$(patsubst +i
 export VERILOG_DEFINES = -D CHV_SRAM_MACROS $(addprefix -D ,$(patsubst +define+%,%,$(filter +define+%,$(CHV_WORDS))))
 export SDC_FILE = $(CHV_ROOT)/syn/chv_top.sdc
 
+# units stay apart in the builds that are proved unit by unit
+ifneq ($(filter $(CHV_BUILD),$(CHV_UNIT_BUILDS)),)
+export OPENROAD_HIERARCHICAL = 1
+endif
+
 # macros
 export ADDITIONAL_LEFS = $(SRAM_LEFS)
 export ADDITIONAL_GDS = $(SRAM_GDS)
