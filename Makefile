@@ -38,7 +38,8 @@ synth-%: rtl/chv_%.f
 
 # layout, its pass check, equivalence of the routed netlist and the gate-level test
 PNR_BUILDS ?= small reduced
-pnr_folder = build/pnr/$(1)/$(2)/ihp-sg13g2/chv_$(1)/base
+PNR_DIR ?= build/pnr
+pnr_folder = $(PNR_DIR)/$(1)/$(2)/ihp-sg13g2/chv_$(1)/base
 routed_netlist = $(call pnr_folder,$(1),results)/6_final.v
 
 pnr: $(addprefix pnr-,$(PNR_BUILDS))
@@ -52,9 +53,9 @@ pnr-%: synth-%
 layout-%:
 	$(call check_tools,$(PNR_TOOLS))
 	@test -f build/syn/$(TOP)_$*.v || { echo "no netlist of build $*, run make synth-$*" >&2; exit 1; }
-	rm -rf build/pnr/$*
-	@mkdir -p build/pnr/$*
-	$(call PNR_CMD,$*,build/syn/$(TOP)_$*.v,build/pnr/$*)
+	rm -rf $(PNR_DIR)/$*
+	@mkdir -p $(PNR_DIR)/$*
+	$(call PNR_CMD,$*,build/syn/$(TOP)_$*.v,$(PNR_DIR)/$*)
 	$(MAKE) check-layout-$*
 
 check-layout-%:

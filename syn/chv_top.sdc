@@ -4,23 +4,29 @@ set clock_period 15.625
 set io_max_delay [expr {0.3 * $clock_period}]
 
 # The neighbouring registers hang on the same clock tree as the block's own,
-# so their clock reaches them about as late. The minimum delays count that
-# insertion delay, taken as the least latency of the block's own tree at
-# either corner, beside 0.2 ns of clock to output or of hold outside. An output
-# must then hold past the clock edge at the port, so its minimum is negative.
-set neighbour_latency 1.0
-set input_min_delay [expr {$neighbour_latency + 0.2}]
-set output_min_delay [expr {0.2 - $neighbour_latency}]
+# so their clock arrives as late as at the block's flip-flops (in the small
+# build 1.4 ns after the edge at the port at the fast corner and 2.8 ns at the
+# slow one). Every port delay is therefore taken from the clock pin of one of
+# the block's flip-flops, at each corner. The minimum delays add 0.2 ns of
+# clock to output (inputs) or of hold (outputs) of the neighbour. Synthesis
+# reads this file before there are flip-flops, and under its ideal clock the
+# edge at the port is the same time.
+set io_min_delay 0.2
+set reference {}
+set flip_flops [get_cells -quiet -hierarchical -filter "ref_name =~ sg13g2_df*"]
+if {[llength $flip_flops] > 0} {
+  set reference [list -reference_pin [get_pins -of_objects [lindex $flip_flops 0] -filter "name == CLK"]]
+}
 
 create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_uncertainty 0.25 [get_clocks clk]
 
 # rst_n is a synchronous reset and is timed like any other data input
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -clock clk -max $io_max_delay $data_inputs
-set_input_delay -clock clk -min $input_min_delay $data_inputs
-set_output_delay -clock clk -max $io_max_delay [all_outputs]
-set_output_delay -clock clk -min $output_min_delay [all_outputs]
+set_input_delay -clock clk {*}$reference -max $io_max_delay $data_inputs
+set_input_delay -clock clk {*}$reference -min $io_min_delay $data_inputs
+set_output_delay -clock clk {*}$reference -max $io_max_delay [all_outputs]
+set_output_delay -clock clk {*}$reference -min [expr {-$io_min_delay}] [all_outputs]
 
 set_driving_cell -lib_cell sg13g2_buf_2 $data_inputs
 set_load 0.02 [all_outputs]
