@@ -1,4 +1,5 @@
 `include "chv_defs.vh"
+`default_nettype none
 
 module tb_osc;
 
@@ -15,7 +16,7 @@ module tb_osc;
   localparam int HIST = `CHV_HIST;
 
   // cycles from the last row in the offer stage to list_valid
-  localparam int LIST_LATENCY = 6;
+  localparam int LIST_LATENCY = 9;
 
   typedef struct {
     int var_index;
@@ -369,3 +370,5 @@ module tb_osc;
   end
 
 endmodule
+
+`default_nettype wire
