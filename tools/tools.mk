@@ -76,7 +76,7 @@ PNR_CORES ?= 4
 PNR_TOOLS = $(GATESYN) $(LAYPNR)
 PNR_CMD = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk CHV_BUILD=$(1) \
 	WORK_HOME=$(CURDIR)/$(3) SYNTH_NETLIST_FILES=$(CURDIR)/$(2) OPENROAD_EXE=$$(command -v $(LAYPNR)) \
-	NUM_CORES=$(PNR_CORES) PNR_KEEP_MODULES=1
+	NUM_CORES=$(PNR_CORES) POST_SYNTH_TCL=$(CURDIR)/tools/keep_module_ports.tcl
 
 # equivalence of a routed netlist to the RTL
 # the checker refuses inputs in its working folder and paths through links,
