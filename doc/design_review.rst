@@ -369,8 +369,8 @@ Review of the release timing changes
 The one-level oscillation sort with its nine-cycle list and five-entry save
 queue, the check state normalized in SC and the late select of the refusal
 counter were reviewed after they were merged, by a reviewer who had no part in
-them. The cases below were worked by hand against ``interface.rst`` and
-``microarchitecture.rst``. The check-node unit of 0399c21 was run in lockstep
+them. The cases below were worked by hand against the interface
+specification and the microarchitecture. The check-node unit of 0399c21 was run in lockstep
 with the new one under ``tb_cnu``, and a scratch monitor bound into ``chv_bt``
 timed every list, launch and restore window in 21 runs of the search and
 exact tests. The review found one stale pair of constants, one untested
