@@ -60,78 +60,100 @@ module chv_code_check #(
   localparam [2:0] PASS_BACKWARD = 3'd4;
   localparam [2:0] PASS_BACKWARD_DRAIN = 3'd5;
 
-  integer                   d;
-  integer                   e;
-  integer                   i;
-  integer                   j;
-  integer                   b;
-  integer                   step;
+  integer                    d;
+  integer                    e;
+  integer                    i;
+  integer                    j;
+  integer                    b;
+  integer                    step;
 
   // pass control
-  reg     [            2:0] state_reg;
-  reg     [           12:0] n_reg;
-  reg     [           11:0] m_reg;
-  reg     [            9:0] w_reg;
-  reg     [      ROW_W-1:0] issue_row_reg;
-  reg                       fault_reg;
-  reg     [ `CHV_ERR_W-1:0] fault_err_reg;
-  reg     [            9:0] fault_row_reg;
-  reg     [            7:0] fault_index_reg;
-  reg     [ EDGE_SUM_W-1:0] edges_reg;
-  reg     [ DESC_SUM_W-1:0] checks_reg;
+  reg     [             2:0] state_reg;
+  reg     [            12:0] n_reg;
+  reg     [            11:0] m_reg;
+  reg     [             9:0] w_reg;
+  reg     [       ROW_W-1:0] issue_row_reg;
+  reg                        fault_reg;
+  reg     [  `CHV_ERR_W-1:0] fault_err_reg;
+  reg     [             9:0] fault_row_reg;
+  reg     [             7:0] fault_index_reg;
+  reg     [  EDGE_SUM_W-1:0] edges_reg;
+  reg     [  DESC_SUM_W-1:0] checks_reg;
 
   // stage A, table row at the memory output
-  reg                       a_valid_reg;
-  reg                       a_forward_reg;
-  reg     [      ROW_W-1:0] a_row_reg;
+  reg                        a_valid_reg;
+  reg                        a_forward_reg;
+  reg     [       ROW_W-1:0] a_row_reg;
 
   // stage L, registered table row, layout and checks without pass state
-  reg                       l_valid_reg;
-  reg                       l_forward_reg;
-  reg     [      ROW_W-1:0] l_row_reg;
-  reg     [LANES*VAR_W-1:0] l_var_reg;
-  reg     [      LANES-1:0] l_var_oor_reg;
-  reg     [  CPW*CHK_W-1:0] l_check_reg;
-  reg     [        CPW-1:0] l_check_oor_reg;
-  reg     [  WEIGHTS_W-1:0] l_weight_reg;
-  reg     [        CPW-1:0] l_desc_valid_reg;
-  reg                       l_layer_end_reg;
+  reg                        l_valid_reg;
+  reg                        l_forward_reg;
+  reg     [       ROW_W-1:0] l_row_reg;
+  reg     [ LANES*VAR_W-1:0] l_var_reg;
+  reg     [       LANES-1:0] l_var_oor_reg;
+  reg     [   CPW*CHK_W-1:0] l_check_reg;
+  reg     [         CPW-1:0] l_check_oor_reg;
+  reg     [   WEIGHTS_W-1:0] l_weight_reg;
+  reg     [         CPW-1:0] l_desc_valid_reg;
+  reg                        l_layer_end_reg;
 
-  // stage B, row against the pass state
-  reg                       b_valid_reg;
-  reg                       b_forward_reg;
-  reg     [      ROW_W-1:0] b_row_reg;
-  reg     [LANES*VAR_W-1:0] b_var_reg;
-  reg     [      LANES-1:0] b_active_reg;
-  reg     [  CPW*CHK_W-1:0] b_check_reg;
-  reg     [        CPW-1:0] b_desc_valid_reg;
-  reg     [        CPW-1:0] b_pair_repeat_reg;
-  reg                       b_layer_end_reg;
-  reg                       b_early_fault_reg;
-  reg     [ `CHV_ERR_W-1:0] b_early_err_reg;
-  reg     [            7:0] b_early_index_reg;
-  reg                       b_late_fault_reg;
-  reg     [ `CHV_ERR_W-1:0] b_late_err_reg;
-  reg     [            7:0] b_late_index_reg;
-  reg     [    START_W-1:0] b_start_reg;
-  reg     [    SLOTS_W-1:0] b_slots_reg;
-  reg     [ DESC_CNT_W-1:0] b_desc_count_reg;
+  // stage B, row layout results and bank crossbar
+  reg                        b_valid_reg;
+  reg                        b_forward_reg;
+  reg     [       ROW_W-1:0] b_row_reg;
+  reg     [ LANES*VAR_W-1:0] b_var_reg;
+  reg     [       LANES-1:0] b_active_reg;
+  reg     [   CPW*CHK_W-1:0] b_check_reg;
+  reg     [         CPW-1:0] b_desc_valid_reg;
+  reg     [         CPW-1:0] b_pair_repeat_reg;
+  reg                        b_layer_end_reg;
+  reg                        b_early_fault_reg;
+  reg     [  `CHV_ERR_W-1:0] b_early_err_reg;
+  reg     [             7:0] b_early_index_reg;
+  reg                        b_late_fault_reg;
+  reg     [  `CHV_ERR_W-1:0] b_late_err_reg;
+  reg     [             7:0] b_late_index_reg;
+  reg     [     START_W-1:0] b_start_reg;
+  reg     [     SLOTS_W-1:0] b_slots_reg;
+  reg     [  DESC_CNT_W-1:0] b_desc_count_reg;
+
+  // stage S, row against the pass state
+  reg                        s_valid_reg;
+  reg                        s_forward_reg;
+  reg     [       ROW_W-1:0] s_row_reg;
+  reg     [       LANES-1:0] s_active_reg;
+  reg     [LANES*BANK_W-1:0] s_slot_bank_reg;
+  reg     [       LANES-1:0] s_bank_hit_reg;
+  reg     [LANES*BROW_W-1:0] s_bank_row_reg;
+  reg     [   CPW*CHK_W-1:0] s_check_reg;
+  reg     [         CPW-1:0] s_desc_valid_reg;
+  reg     [         CPW-1:0] s_pair_repeat_reg;
+  reg                        s_layer_end_reg;
+  reg                        s_early_fault_reg;
+  reg     [  `CHV_ERR_W-1:0] s_early_err_reg;
+  reg     [             7:0] s_early_index_reg;
+  reg                        s_late_fault_reg;
+  reg     [  `CHV_ERR_W-1:0] s_late_err_reg;
+  reg     [             7:0] s_late_index_reg;
+  reg     [     START_W-1:0] s_start_reg;
+  reg     [     SLOTS_W-1:0] s_slots_reg;
+  reg     [  DESC_CNT_W-1:0] s_desc_count_reg;
 
   // stage C, flag write
-  reg                       c_valid_reg;
-  reg                       c_forward_reg;
-  reg     [      ROW_W-1:0] c_row_reg;
-  reg     [      LANES-1:0] c_occur_reg;
-  reg     [    START_W-1:0] c_start_reg;
-  reg     [    SLOTS_W-1:0] c_slots_reg;
+  reg                        c_valid_reg;
+  reg                        c_forward_reg;
+  reg     [       ROW_W-1:0] c_row_reg;
+  reg     [       LANES-1:0] c_occur_reg;
+  reg     [     START_W-1:0] c_start_reg;
+  reg     [     SLOTS_W-1:0] c_slots_reg;
 
   // pass state, cleared at the start of each pass
-  reg     [      N_MAX-1:0] var_seen_reg;
-  reg     [      N_MAX-1:0] layer_seen_reg;
-  reg     [      M_MAX-1:0] check_seen_reg;
+  reg     [       N_MAX-1:0] var_seen_reg;
+  reg     [       N_MAX-1:0] layer_seen_reg;
+  reg     [       M_MAX-1:0] check_seen_reg;
 
   // dimension check
-  wire                      dims_bad;
+  wire                       dims_bad;
 
   assign dims_bad = (n_reg == 13'd0) || (n_reg > N_MAX) || (m_reg == 12'd0) || (m_reg > M_MAX) ||
       (w_reg == 10'd0) || (w_reg > W_MAX);
@@ -249,6 +271,24 @@ module chv_code_check #(
   end
 
   // bank crossbar of stage B
+  reg [       LANES-1:0] cross_hit;
+  reg [LANES*BROW_W-1:0] cross_row;
+
+  always @* begin
+    for (b = 0; b < LANES; b = b + 1) begin
+      cross_hit[b] = 1'b0;
+      cross_row[b*BROW_W+:BROW_W] = {BROW_W{1'b0}};
+      for (j = 0; j < LANES; j = j + 1) begin
+        if (b_active_reg[j] && ({{(32 - BANK_W) {1'b0}}, b_var_reg[j*VAR_W+:BANK_W]} == b)) begin
+          cross_hit[b] = 1'b1;
+          cross_row[b*BROW_W+:BROW_W] = cross_row[b*BROW_W+:BROW_W] |
+              b_var_reg[j*VAR_W+BANK_W+:BROW_W];
+        end
+      end
+    end
+  end
+
+  // pass state lookups of stage S
   reg [       LANES-1:0] bank_hit;
   reg [LANES*BROW_W-1:0] bank_row;
   reg [       LANES-1:0] bank_var_seen;
@@ -259,29 +299,22 @@ module chv_code_check #(
   reg [       LANES-1:0] layer_bad;
 
   always @* begin
+    bank_hit = s_bank_hit_reg;
+    bank_row = s_bank_row_reg;
     for (b = 0; b < LANES; b = b + 1) begin
-      bank_hit[b] = 1'b0;
-      bank_row[b*BROW_W+:BROW_W] = {BROW_W{1'b0}};
-      for (j = 0; j < LANES; j = j + 1) begin
-        if (b_active_reg[j] && ({{(32 - BANK_W) {1'b0}}, b_var_reg[j*VAR_W+:BANK_W]} == b)) begin
-          bank_hit[b] = 1'b1;
-          bank_row[b*BROW_W+:BROW_W] = bank_row[b*BROW_W+:BROW_W] |
-              b_var_reg[j*VAR_W+BANK_W+:BROW_W];
-        end
-      end
       bank_var_seen[b]   = var_seen_reg[bank_row[b*BROW_W+:BROW_W]*LANES+b];
       bank_layer_seen[b] = layer_seen_reg[bank_row[b*BROW_W+:BROW_W]*LANES+b];
     end
 
     for (j = 0; j < LANES; j = j + 1) begin
-      slot_var_seen[j] = bank_var_seen[b_var_reg[j*VAR_W+:BANK_W]];
-      slot_layer_seen[j] = bank_layer_seen[b_var_reg[j*VAR_W+:BANK_W]];
-      layer_bad[j] = b_active_reg[j] && slot_layer_seen[j];
+      slot_var_seen[j] = bank_var_seen[s_slot_bank_reg[j*BANK_W+:BANK_W]];
+      slot_layer_seen[j] = bank_layer_seen[s_slot_bank_reg[j*BANK_W+:BANK_W]];
+      layer_bad[j] = s_active_reg[j] && slot_layer_seen[j];
     end
 
     for (d = 0; d < CPW; d = d + 1) begin
-      repeat_bad[d] = b_pair_repeat_reg[d] ||
-          (b_desc_valid_reg[d] && check_seen_reg[b_check_reg[d*CHK_W+:CHK_W]]);
+      repeat_bad[d] = s_pair_repeat_reg[d] ||
+          (s_desc_valid_reg[d] && check_seen_reg[s_check_reg[d*CHK_W+:CHK_W]]);
     end
   end
 
@@ -292,16 +325,16 @@ module chv_code_check #(
 
   always @* begin
     row_fault = 1'b1;
-    row_err   = b_early_err_reg;
-    row_index = b_early_index_reg;
-    if (b_early_fault_reg) begin
-      row_err = b_early_err_reg;
+    row_err   = s_early_err_reg;
+    row_index = s_early_index_reg;
+    if (s_early_fault_reg) begin
+      row_err = s_early_err_reg;
     end else if (|repeat_bad) begin
       row_err   = `CHV_ERR_CHECK_REPEAT;
       row_index = lowest_desc(repeat_bad);
-    end else if (b_late_fault_reg) begin
-      row_err   = b_late_err_reg;
-      row_index = b_late_index_reg;
+    end else if (s_late_fault_reg) begin
+      row_err   = s_late_err_reg;
+      row_index = s_late_index_reg;
     end else if (|layer_bad) begin
       row_err   = `CHV_ERR_LAYER_REPEAT;
       row_index = lowest_slot(layer_bad);
@@ -357,7 +390,7 @@ module chv_code_check #(
   wire totals_edges_bad;
   wire totals_checks_bad;
 
-  assign drained = !a_valid_reg && !l_valid_reg && !b_valid_reg && !c_valid_reg;
+  assign drained = !a_valid_reg && !l_valid_reg && !b_valid_reg && !s_valid_reg && !c_valid_reg;
   assign issue = ((state_reg == PASS_FORWARD) && !fault_reg) || (state_reg == PASS_BACKWARD);
   assign last_issue = (state_reg == PASS_FORWARD) ? (issue_row_reg == w_reg[ROW_W-1:0] - 1'b1) :
       (issue_row_reg == {ROW_W{1'b0}});
@@ -441,10 +474,10 @@ module chv_code_check #(
         default: state_reg <= PASS_IDLE;
       endcase
 
-      if (b_valid_reg && b_forward_reg && row_fault && !fault_reg) begin
+      if (s_valid_reg && s_forward_reg && row_fault && !fault_reg) begin
         fault_reg <= 1'b1;
         fault_err_reg <= row_err;
-        fault_row_reg <= {{(10 - ROW_W) {1'b0}}, b_row_reg};
+        fault_row_reg <= {{(10 - ROW_W) {1'b0}}, s_row_reg};
         fault_index_reg <= row_index;
       end
     end
@@ -456,12 +489,14 @@ module chv_code_check #(
       a_valid_reg <= 1'b0;
       l_valid_reg <= 1'b0;
       b_valid_reg <= 1'b0;
+      s_valid_reg <= 1'b0;
       c_valid_reg <= 1'b0;
     end else begin
       a_valid_reg <= issue;
       l_valid_reg <= a_valid_reg;
       b_valid_reg <= l_valid_reg;
-      c_valid_reg <= b_valid_reg;
+      s_valid_reg <= b_valid_reg;
+      c_valid_reg <= s_valid_reg;
     end
   end
 
@@ -498,11 +533,33 @@ module chv_code_check #(
     b_slots_reg <= total[SLOTS_W-1:0];
     b_desc_count_reg <= desc_count;
 
-    c_forward_reg <= b_forward_reg;
-    c_row_reg <= b_row_reg;
-    c_occur_reg <= b_active_reg & ~slot_var_seen;
-    c_start_reg <= b_start_reg;
-    c_slots_reg <= b_slots_reg;
+    s_forward_reg <= b_forward_reg;
+    s_row_reg <= b_row_reg;
+    s_active_reg <= b_active_reg;
+    for (j = 0; j < LANES; j = j + 1) begin
+      s_slot_bank_reg[j*BANK_W+:BANK_W] <= b_var_reg[j*VAR_W+:BANK_W];
+    end
+    s_bank_hit_reg <= cross_hit;
+    s_bank_row_reg <= cross_row;
+    s_check_reg <= b_check_reg;
+    s_desc_valid_reg <= b_desc_valid_reg;
+    s_pair_repeat_reg <= b_pair_repeat_reg;
+    s_layer_end_reg <= b_layer_end_reg;
+    s_early_fault_reg <= b_early_fault_reg;
+    s_early_err_reg <= b_early_err_reg;
+    s_early_index_reg <= b_early_index_reg;
+    s_late_fault_reg <= b_late_fault_reg;
+    s_late_err_reg <= b_late_err_reg;
+    s_late_index_reg <= b_late_index_reg;
+    s_start_reg <= b_start_reg;
+    s_slots_reg <= b_slots_reg;
+    s_desc_count_reg <= b_desc_count_reg;
+
+    c_forward_reg <= s_forward_reg;
+    c_row_reg <= s_row_reg;
+    c_occur_reg <= s_active_reg & ~slot_var_seen;
+    c_start_reg <= s_start_reg;
+    c_slots_reg <= s_slots_reg;
   end
 
   // pass state and totals
@@ -515,15 +572,15 @@ module chv_code_check #(
       checks_reg <= {DESC_SUM_W{1'b0}};
     end else if ((state_reg == PASS_FORWARD_DRAIN) && drained) begin
       var_seen_reg <= {N_MAX{1'b0}};
-    end else if (b_valid_reg) begin
+    end else if (s_valid_reg) begin
       for (b = 0; b < LANES; b = b + 1) begin
         if (bank_hit[b]) begin
           var_seen_reg[bank_row[b*BROW_W+:BROW_W]*LANES+b] <= 1'b1;
         end
       end
 
-      if (b_forward_reg) begin
-        if (b_layer_end_reg) begin
+      if (s_forward_reg) begin
+        if (s_layer_end_reg) begin
           layer_seen_reg <= {N_MAX{1'b0}};
         end else begin
           for (b = 0; b < LANES; b = b + 1) begin
@@ -534,13 +591,13 @@ module chv_code_check #(
         end
 
         for (d = 0; d < CPW; d = d + 1) begin
-          if (b_desc_valid_reg[d]) begin
-            check_seen_reg[b_check_reg[d*CHK_W+:CHK_W]] <= 1'b1;
+          if (s_desc_valid_reg[d]) begin
+            check_seen_reg[s_check_reg[d*CHK_W+:CHK_W]] <= 1'b1;
           end
         end
 
-        edges_reg  <= edges_reg + {{(EDGE_SUM_W - SLOTS_W) {1'b0}}, b_slots_reg};
-        checks_reg <= checks_reg + {{(DESC_SUM_W - DESC_CNT_W) {1'b0}}, b_desc_count_reg};
+        edges_reg  <= edges_reg + {{(EDGE_SUM_W - SLOTS_W) {1'b0}}, s_slots_reg};
+        checks_reg <= checks_reg + {{(DESC_SUM_W - DESC_CNT_W) {1'b0}}, s_desc_count_reg};
       end
     end
   end
