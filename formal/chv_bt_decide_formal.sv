@@ -6,26 +6,26 @@ module chv_bt_decide_formal #(
     parameter SNAP_W    = 1,
     parameter SLOT_W    = 2
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic job_start,
+    input wire logic clk,
+    input wire logic rst_n,
+    input wire logic job_start,
 
-    input logic                summary,
-    input logic                pass,
-    input logic                evaluates,
-    input logic                phase_plain,
-    input logic                capture_on,
-    input logic [`CHV_U_W-1:0] sum_unsat,
-    input logic [`CHV_U_W-1:0] sum_late,
-    input logic [`CHV_U_W-1:0] sum_exact,
+    input wire logic                summary,
+    input wire logic                pass,
+    input wire logic                evaluates,
+    input wire logic                phase_plain,
+    input wire logic                capture_on,
+    input wire logic [`CHV_U_W-1:0] sum_unsat,
+    input wire logic [`CHV_U_W-1:0] sum_late,
+    input wire logic [`CHV_U_W-1:0] sum_exact,
 
-    input logic                trial_launch,
-    input logic [`CHV_U_W-1:0] launch_u,
+    input wire logic                trial_launch,
+    input wire logic [`CHV_U_W-1:0] launch_u,
 
-    input logic [SNAP_W-1:0] build_level,
-    input logic [SNAP_W-1:0] restore_level,
-    input logic              wb_advance,
-    input logic              list_valid
+    input wire logic [SNAP_W-1:0] build_level,
+    input wire logic [SNAP_W-1:0] restore_level,
+    input wire logic              wb_advance,
+    input wire logic              list_valid
 );
 
   localparam SLOTS = SNAPSHOTS + 2;

@@ -8,27 +8,27 @@ module chv_bt_search_formal #(
     parameter K_LIMIT      = 4,
     parameter BUDGET_LIMIT = 8
 ) (
-    input logic clk,
-    input logic rst_n,
+    input wire logic clk,
+    input wire logic rst_n,
 
-    input logic                     job_start,
-    input logic [ `CHV_DEPTH_W-1:0] depth,
-    input logic [`CHV_BUDGET_W-1:0] budget,
-    input logic                     stop,
+    input wire logic                     job_start,
+    input wire logic [ `CHV_DEPTH_W-1:0] depth,
+    input wire logic [`CHV_BUDGET_W-1:0] budget,
+    input wire logic                     stop,
 
-    input logic                search_begin,
-    input logic [`CHV_U_W-1:0] begin_u,
-    input logic                trial_end,
-    input logic                trial_best,
-    input logic [`CHV_U_W-1:0] trial_best_u,
+    input wire logic                search_begin,
+    input wire logic [`CHV_U_W-1:0] begin_u,
+    input wire logic                trial_end,
+    input wire logic                trial_best,
+    input wire logic [`CHV_U_W-1:0] trial_best_u,
 
-    input logic                        save_en,
-    input logic [          SNAP_W-1:0] save_level,
-    input logic [        `CHV_K_W-1:0] save_count,
-    input logic [`CHV_K_MAX*VAR_W-1:0] save_var,
-    input logic                        saves_done,
+    input wire logic                        save_en,
+    input wire logic [          SNAP_W-1:0] save_level,
+    input wire logic [        `CHV_K_W-1:0] save_count,
+    input wire logic [`CHV_K_MAX*VAR_W-1:0] save_var,
+    input wire logic                        saves_done,
 
-    input logic launch
+    input wire logic launch
 );
 
   logic                       trial_ready;

@@ -2,43 +2,43 @@
 `default_nettype none
 
 module chv_regs_q_formal (
-    input logic clk,
-    input logic rst_n,
+    input wire logic clk,
+    input wire logic rst_n,
 
-    input logic [`CHV_AXIL_ADDR_W-1:0] s_axil_awaddr,
-    input logic                        s_axil_awvalid,
-    input logic [                31:0] s_axil_wdata,
-    input logic [                 3:0] s_axil_wstrb,
-    input logic                        s_axil_wvalid,
-    input logic                        s_axil_bready,
-    input logic [`CHV_AXIL_ADDR_W-1:0] s_axil_araddr,
-    input logic                        s_axil_arvalid,
-    input logic                        s_axil_rready,
+    input wire logic [`CHV_AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input wire logic                        s_axil_awvalid,
+    input wire logic [                31:0] s_axil_wdata,
+    input wire logic [                 3:0] s_axil_wstrb,
+    input wire logic                        s_axil_wvalid,
+    input wire logic                        s_axil_bready,
+    input wire logic [`CHV_AXIL_ADDR_W-1:0] s_axil_araddr,
+    input wire logic                        s_axil_arvalid,
+    input wire logic                        s_axil_rready,
 
-    input logic                  commit_done,
-    input logic [           1:0] code_state,
-    input logic [`CHV_ERR_W-1:0] code_err,
-    input logic [           9:0] code_err_row,
-    input logic [           7:0] code_err_index,
+    input wire logic                  commit_done,
+    input wire logic [           1:0] code_state,
+    input wire logic [`CHV_ERR_W-1:0] code_err,
+    input wire logic [           9:0] code_err_row,
+    input wire logic [           7:0] code_err_index,
 
-    input logic                     job_start,
-    input logic                     run_active,
-    input logic                     run_decoding,
-    input logic [   `CHV_TAG_W-1:0] run_tag,
-    input logic                     run_prior_buf,
-    input logic                     result_busy,
-    input logic                     result_done,
-    input logic [   `CHV_TAG_W-1:0] result_tag,
-    input logic [`CHV_STATUS_W-1:0] result_status,
-    input logic [   `CHV_ERR_W-1:0] result_err,
-    input logic                     stray_pulse,
+    input wire logic                     job_start,
+    input wire logic                     run_active,
+    input wire logic                     run_decoding,
+    input wire logic [   `CHV_TAG_W-1:0] run_tag,
+    input wire logic                     run_prior_buf,
+    input wire logic                     result_busy,
+    input wire logic                     result_done,
+    input wire logic [   `CHV_TAG_W-1:0] result_tag,
+    input wire logic [`CHV_STATUS_W-1:0] result_status,
+    input wire logic [   `CHV_ERR_W-1:0] result_err,
+    input wire logic                     stray_pulse,
 
-    input logic                                       perf_sweep,
-    input logic [         $clog2(2*`CHV_W_MAX+2)-1:0] perf_cycles,
-    input logic [$clog2(`CHV_LANES*`CHV_W_MAX+1)-1:0] perf_slots,
+    input wire logic                                       perf_sweep,
+    input wire logic [         $clog2(2*`CHV_W_MAX+2)-1:0] perf_cycles,
+    input wire logic [$clog2(`CHV_LANES*`CHV_W_MAX+1)-1:0] perf_slots,
 
     // picks the submit to follow, free in every cycle
-    input logic watch_pick
+    input wire logic watch_pick
 );
 
   localparam QUEUE_DEPTH = `CHV_JOBQ_DEPTH;

@@ -9,36 +9,36 @@ module chv_cnu_sva #(
     parameter SNAPSHOTS = `CHV_SNAPSHOTS,
     parameter W_MAX     = `CHV_W_MAX
 ) (
-    input logic clk,
-    input logic rst_n,
+    input wire logic clk,
+    input wire logic rst_n,
 
-    input logic pipe_adv_front,
-    input logic pipe_adv_back,
+    input wire logic pipe_adv_front,
+    input wire logic pipe_adv_back,
 
-    input logic [                LANES-1:0] de_lane_valid,
-    input logic [LANES*$clog2(LANES/4)-1:0] de_lane_desc,
-    input logic [     LANES*`CHV_POS_W-1:0] de_lane_pos,
-    input logic [              LANES/4-1:0] de_desc_valid,
+    input wire logic [                LANES-1:0] de_lane_valid,
+    input wire logic [LANES*$clog2(LANES/4)-1:0] de_lane_desc,
+    input wire logic [     LANES*`CHV_POS_W-1:0] de_lane_pos,
+    input wire logic [              LANES/4-1:0] de_desc_valid,
 
-    input logic                                                 rd_valid,
-    input logic [                            $clog2(W_MAX)-1:0] rd_row,
-    input logic                                                 rd_zero_r,
-    input logic                                                 rd_restore,
-    input logic [LANES+(LANES/4)*(2*`CHV_MAG_W+`CHV_POS_W)-1:0] rd_snap_cs,
-    input logic [LANES+(LANES/4)*(2*`CHV_MAG_W+`CHV_POS_W)-1:0] rd_cs_used,
-    input logic [                         LANES*`CHV_MSG_W-1:0] rd_r_old,
+    input wire logic                                                 rd_valid,
+    input wire logic [                            $clog2(W_MAX)-1:0] rd_row,
+    input wire logic                                                 rd_zero_r,
+    input wire logic                                                 rd_restore,
+    input wire logic [LANES+(LANES/4)*(2*`CHV_MAG_W+`CHV_POS_W)-1:0] rd_snap_cs,
+    input wire logic [LANES+(LANES/4)*(2*`CHV_MAG_W+`CHV_POS_W)-1:0] rd_cs_used,
+    input wire logic [                         LANES*`CHV_MSG_W-1:0] rd_r_old,
 
-    input logic                      sc_valid,
-    input logic [LANES*`CHV_Q_W-1:0] sc_q,
+    input wire logic                      sc_valid,
+    input wire logic [LANES*`CHV_Q_W-1:0] sc_q,
 
-    input logic                                                 wb_valid,
-    input logic [                            $clog2(W_MAX)-1:0] wb_row,
-    input logic                                                 wb_parity,
-    input logic [                         LANES*`CHV_MSG_W-1:0] wb_r_new,
-    input logic [LANES+(LANES/4)*(2*`CHV_MAG_W+`CHV_POS_W)-1:0] wb_cs_old,
+    input wire logic                                                 wb_valid,
+    input wire logic [                            $clog2(W_MAX)-1:0] wb_row,
+    input wire logic                                                 wb_parity,
+    input wire logic [                         LANES*`CHV_MSG_W-1:0] wb_r_new,
+    input wire logic [LANES+(LANES/4)*(2*`CHV_MAG_W+`CHV_POS_W)-1:0] wb_cs_old,
 
-    input logic                                                 state_wr_en,
-    input logic [LANES+(LANES/4)*(2*`CHV_MAG_W+`CHV_POS_W)-1:0] state_wr_data
+    input wire logic                                                 state_wr_en,
+    input wire logic [LANES+(LANES/4)*(2*`CHV_MAG_W+`CHV_POS_W)-1:0] state_wr_data
 );
 
   `include "chv_params.vh"

@@ -7,35 +7,35 @@ module chv_osc_sva #(
     parameter WORD_W    = 33,
     parameter K_MAX     = 16
 ) (
-    input logic clk,
-    input logic rst_n,
+    input wire logic clk,
+    input wire logic rst_n,
 
-    input logic                       seed_load,
-    input logic [               15:0] seed,
-    input logic [                4:0] job_k,
-    input logic [      SNAPSHOTS-1:0] forced_mask,
-    input logic [SNAPSHOTS*VAR_W-1:0] forced_var,
+    input wire logic                       seed_load,
+    input wire logic [               15:0] seed,
+    input wire logic [                4:0] job_k,
+    input wire logic [      SNAPSHOTS-1:0] forced_mask,
+    input wire logic [SNAPSHOTS*VAR_W-1:0] forced_var,
 
-    input logic                   os_valid,
-    input logic                   os_parity,
-    input logic                   os_last_row,
-    input logic [      LANES-1:0] os_offer,
-    input logic [LANES*VAR_W-1:0] os_offer_var,
+    input wire logic                   os_valid,
+    input wire logic                   os_parity,
+    input wire logic                   os_last_row,
+    input wire logic [      LANES-1:0] os_offer,
+    input wire logic [LANES*VAR_W-1:0] os_offer_var,
 
-    input logic                   list_valid,
-    input logic [            4:0] list_count,
-    input logic [K_MAX*VAR_W-1:0] list_var,
+    input wire logic                   list_valid,
+    input wire logic [            4:0] list_count,
+    input wire logic [K_MAX*VAR_W-1:0] list_var,
 
-    input logic [            15:0] lfsr,
-    input logic [       LANES-1:0] a_offer,
-    input logic                    runs_load,
-    input logic [LANES*WORD_W-1:0] runs,
-    input logic                    lists_load,
-    input logic [LANES*WORD_W-1:0] lists,
-    input logic                    row_load,
-    input logic [K_MAX*WORD_W-1:0] row_list,
-    input logic                    best_load,
-    input logic [K_MAX*WORD_W-1:0] best_list
+    input wire logic [            15:0] lfsr,
+    input wire logic [       LANES-1:0] a_offer,
+    input wire logic                    runs_load,
+    input wire logic [LANES*WORD_W-1:0] runs,
+    input wire logic                    lists_load,
+    input wire logic [LANES*WORD_W-1:0] lists,
+    input wire logic                    row_load,
+    input wire logic [K_MAX*WORD_W-1:0] row_list,
+    input wire logic                    best_load,
+    input wire logic [K_MAX*WORD_W-1:0] best_list
 );
   // checks that look back a cycle start two edges after reset release, since
   // rst_n may rise on a clock edge and the past sample would predate the reset

@@ -3,11 +3,11 @@
 module chv_ram_2p_sva #(
     parameter ADDR_W = 6
 ) (
-    input              clk,
-    input              rd_en,
-    input [ADDR_W-1:0] rd_addr,
-    input              wr_en,
-    input [ADDR_W-1:0] wr_addr
+    input wire              clk,
+    input wire              rd_en,
+    input wire [ADDR_W-1:0] rd_addr,
+    input wire              wr_en,
+    input wire [ADDR_W-1:0] wr_addr
 );
 
   // the units forward around a same-address read and write, so a hit is counted and never fails

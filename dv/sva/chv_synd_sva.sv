@@ -3,43 +3,43 @@
 module chv_synd_sva #(
     parameter N_W = 13
 ) (
-    input logic clk,
-    input logic rst_n,
+    input wire logic clk,
+    input wire logic rst_n,
 
-    input logic [63:0] s_axis_tdata,
-    input logic [23:0] s_axis_tuser,
-    input logic        s_axis_tlast,
-    input logic        s_axis_tvalid,
-    input logic        s_axis_tready,
+    input wire logic [63:0] s_axis_tdata,
+    input wire logic [23:0] s_axis_tuser,
+    input wire logic        s_axis_tlast,
+    input wire logic        s_axis_tvalid,
+    input wire logic        s_axis_tready,
 
-    input logic [63:0] m_axis_tdata,
-    input logic [ 7:0] m_axis_tuser,
-    input logic        m_axis_tlast,
-    input logic        m_axis_tvalid,
-    input logic        m_axis_tready,
+    input wire logic [63:0] m_axis_tdata,
+    input wire logic [ 7:0] m_axis_tuser,
+    input wire logic        m_axis_tlast,
+    input wire logic        m_axis_tvalid,
+    input wire logic        m_axis_tready,
 
-    input logic [N_W-1:0] code_n,
-    input logic           stray_pulse,
-    input logic           job_start,
-    input logic           head_synd_ready,
-    input logic [    7:0] head_synd_err,
-    input logic           head_synd_buf,
-    input logic           job_synd_buf,
-    input logic           synd_release,
+    input wire logic [N_W-1:0] code_n,
+    input wire logic           stray_pulse,
+    input wire logic           job_start,
+    input wire logic           head_synd_ready,
+    input wire logic [    7:0] head_synd_err,
+    input wire logic           head_synd_buf,
+    input wire logic           job_synd_buf,
+    input wire logic           synd_release,
 
-    input logic pa_valid,
-    input logic pa_last_row,
-    input logic sum_valid,
+    input wire logic pa_valid,
+    input wire logic pa_last_row,
+    input wire logic sum_valid,
 
-    input logic res_valid,
-    input logic res_ready,
-    input logic res_corr,
-    input logic result_busy,
-    input logic result_done,
+    input wire logic res_valid,
+    input wire logic res_ready,
+    input wire logic res_corr,
+    input wire logic result_busy,
+    input wire logic result_done,
 
-    input logic [1:0] buf_busy,
-    input logic       buf_write,
-    input logic       buf_write_sel
+    input wire logic [1:0] buf_busy,
+    input wire logic       buf_write,
+    input wire logic       buf_write_sel
 );
   // checks that look back a cycle start two edges after reset release, since
   // rst_n may rise on a clock edge and the past sample would predate the reset

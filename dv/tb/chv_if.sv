@@ -1,14 +1,14 @@
 `timescale 1ns / 1ps
 `default_nettype none
 
-interface chv_ctl_if (input logic clk);
+interface chv_ctl_if (input wire logic clk);
   logic rst_n;
   logic irq;
   int unsigned cycle;
   int unsigned stalls;
 endinterface
 
-interface chv_axil_if (input logic clk);
+interface chv_axil_if (input wire logic clk);
   logic [11:0] awaddr;
   logic awvalid;
   logic awready;
@@ -28,7 +28,7 @@ interface chv_axil_if (input logic clk);
   logic rready;
 endinterface
 
-interface chv_axi_if (input logic clk);
+interface chv_axi_if (input wire logic clk);
   logic [3:0] awid;
   logic [19:0] awaddr;
   logic [7:0] awlen;
@@ -60,7 +60,7 @@ interface chv_axi_if (input logic clk);
   logic rready;
 endinterface
 
-interface chv_synd_if (input logic clk);
+interface chv_synd_if (input wire logic clk);
   logic [63:0] tdata;
   logic [23:0] tuser;
   logic tlast;
@@ -68,7 +68,7 @@ interface chv_synd_if (input logic clk);
   logic tready;
 endinterface
 
-interface chv_result_if (input logic clk);
+interface chv_result_if (input wire logic clk);
   logic [63:0] tdata;
   logic [7:0] tuser;
   logic tlast;

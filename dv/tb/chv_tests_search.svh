@@ -84,9 +84,10 @@ class chv_tests_search extends chv_tests;
     for (int k = 0; k < count && k < max_jobs; k++) begin
       int job_index;
       int words;
+      string field;
       bit s[];
       bit e[];
-      void'($fscanf(fd, "%s %d %s %d", line, job_index, line, words));
+      void'($fscanf(fd, "%s %d %s %d", line, job_index, field, words));
       if (!read_words(fd, words, m, s)) chv_log::error($sformatf("%s: bad syndrome line %0d", jobs_path, k));
       void'($fscanf(fd, "%s %d", line, words));
       if (!read_words(fd, words, n, e)) chv_log::error($sformatf("%s: bad error line %0d", jobs_path, k));
