@@ -388,6 +388,44 @@ No error of ``invalid_lane`` fell on a valid check, since a lane of an
 invalid descriptor still differs in descriptor index from every lane of a
 valid check. The fault shows only in the R_new of the invalid lanes.
 
+Check pass unit testbench
+-------------------------
+
+``dv/unit/tb_code_check.sv`` drives ``chv_code_check`` alone and plays the
+edge table, which returns a row one cycle after its read. Its model follows
+the check pass section of the interface specification and gives the fault
+code, row and index of each commit and the first and last occurrence of
+every active slot. Each run draws 240 tables, most of 1 to 24 rows and a
+quarter of them over at most 2 ``LANES`` variables so that variables
+recur, with random layer ends, idle rows, and random contents in idle slots
+and invalid descriptors. Tables pass, carry one or two faults of the row
+codes (the first in the last six rows half of the time), carry random field
+changes, break a
+dimension, miss checks, or hold ``E_MAX`` edges or one row more. A repeated
+check or a layer repeat is taken from the row before half of the time, and
+one table in twelve is cut by a reset within its commit.
+
+The testbench compares:
+
+* the fault code, row and index at ``finish``, and a single ``finish`` per
+  commit, with ``busy`` low after it,
+* the cycle of ``finish`` against the drain of the five register stages
+  given in the synthesis notes,
+* every flag write of a passing table (row, direction, occurrence bits,
+  descriptor starts and slot count), the count of flag writes of every
+  commit, and the flag writes of the rows before the fault of a failing one,
+* ``busy``, ``finish`` and ``flag_wr_en`` low after a reset within a commit.
+
+A run fails unless it saw every fault code, a passing table, a row fault in
+the last four rows and one earlier, and a reset within a commit. Seeds 1 to 6
+of both builds with 600 tables each passed in Poppy on commit ``f2466c6``,
+and the four runs of the test list passed in Poppy and in Verilator. Run on
+scratch copies of the unit, the testbench failed the check pass of
+``70a714a`` (finish two cycles early), mutants m12, m13 and m14, a copy whose
+lookups read pass state one cycle old, a copy that marks every active slot
+as a first and a last occurrence, and a copy in which a later row fault
+overwrites the first.
+
 Tests
 -----
 
