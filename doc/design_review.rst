@@ -224,9 +224,9 @@ Review of the implemented revision
 The RTL, specification and testbench of the revision were reviewed, after
 they were written, by a reviewer who had no part in them. The reviewer read
 ``chv_bt``, ``chv_bt_decide``, ``chv_bt_snap``, ``chv_synd`` and the
-sections of ``interface.rst`` named above, and worked the cases below by
-hand. F1 and F2 were defects of the RTL or its constants. A1 to A4 were gaps
-or ambiguities of the specification.
+sections of the interface specification named above, and worked the cases
+below by hand. F1 and F2 were defects of the RTL or its constants. A1 to A4
+were gaps or ambiguities of the specification.
 
 .. list-table::
    :header-rows: 1
@@ -239,9 +239,10 @@ or ambiguities of the specification.
      - Covered by
    * - F1
      - A phase whose last rows need up to three extra drain cycles (e of
-       ``interface.rst``, Cycle bound) ends later than the constant of the
-       final drain allowed, so RC was one cycle short and the pass summary
-       could come after the last row that the bound counted.
+       the interface specification, Cycle bound) ends later than the
+       constant of the final drain allowed, so RC was one cycle short and
+       the pass summary could come after the last row that the bound
+       counted.
      - medium
      - ``CHV_FINAL_FIXED`` and RC gained the missing cycle, with e up to 3
        stated in the specification. An assertion checks that every summary
@@ -303,9 +304,10 @@ Review of the timing changes
 The changes that shortened the failing paths (the check scan by pairwise
 compares, the check-state read in IS, Q unsaturated into SC, the register
 stage of the check pass and the grouped rank compare of the oscillation
-merge, see ``syn/README.rst``) do not change the architecture. They were
-still reviewed, after they were merged, by a reviewer who had no part in
-them, against ``interface.rst`` and ``microarchitecture.rst``. The reviewer
+merge, see the synthesis notes, Timing changes) do not change the
+architecture. They were still reviewed, after they were merged, by a
+reviewer who had no part in them, against the interface specification and
+the microarchitecture. The reviewer
 compared the new scan with a reference of the specification on 20,000 rows
 of the small build and 50,000 rows of the large build, checked the clamp of
 Q on all 512 values, the lowest-index trees exhaustively at widths 4 and 16,
@@ -332,13 +334,15 @@ and the grouped compare on 400,000 pairs, and found no RTL defect.
        ``dv/mutants/restore_faults.sh``
    * - T2
      - The synthesis notes stated that a commit ends two cycles later. The
-       delay is two cycles for a passing table and for a fault before the
-       last row, one for a fault in the last row and for the table-wide
-       codes, and none for ``DIMS``.
+       delay is two cycles for a passing table and for a fault in row W - 4
+       or earlier, one for a fault in the last three rows and for the
+       table-wide codes, and none for ``DIMS``. The review first gave two
+       cycles for every fault before the last row, which V10 corrected.
      - low
-     - ``syn/README.rst`` states the delays. No latency of the
+     - The synthesis notes state the delays. No latency of the
        specification depends on the drain of the check pass.
-     - ``errors_basic`` (every commit fault), ``commit_rules``
+     - ``errors_basic`` (every commit fault), ``commit_rules``,
+       ``tb_code_check``
    * - T3
      - Mutants m04 and m05 named lines that the scan rewrite removed.
      - low
@@ -478,6 +482,137 @@ cut-off and no RTL defect.
      - none
      - Same function as before.
      - ``queue_full``, ``commit_rules``, ``register_map``
+
+Review of the check pass register stage
+---------------------------------------
+
+Commit ``d823b82`` registers the bank crossbar of a table row in stage B of
+``chv_code_check`` and moves the pass-state lookups, the fault select and
+the pass-state writes to a new stage S, ahead of the flag write in stage C.
+The change was reviewed after it was merged, against the check pass, edge
+table and loading sections of the interface specification. The check pass
+of ``d823b82`` was run in lockstep with those of ``70a714a`` and of
+``7803f88`` (before stages L and S) on the same tables, in five seeds of
+each build. The three units gave the same results on 3,550 commits: 1,472
+passing tables, 1,557 row faults (964 of them in the last four rows), 218
+``DIMS``, 72 ``EDGES`` and 231 ``CHECK_MISSING`` faults. The runs also cut
+187 commits by a reset. The new unit testbench ``tb_code_check`` compares the
+unit with a model of the specification. The review found no RTL defect. It
+corrected the delays that the synthesis notes gave for the end of a commit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 8 32 23
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - V8
+     - Pass-state hazard. Row r reads the variable, layer and check seen
+       bits in S, and row r - 1 wrote them at the end of its own S cycle,
+       so row r sees them without a forward. The clear of the layer bits
+       at a layer end is written in the S cycle of the layer-end row,
+       after that row's own check has read them. The variable bits are
+       cleared between the passes only once every stage valid is low, and
+       ``drained`` now includes ``s_valid_reg``.
+     - none
+     - Lookups and writes of the pass state sit in the same stage, as
+       they did in B before.
+     - ``tb_code_check`` (repeats from the row before, first and last
+       occurrence of every slot of a passing table), the lockstep run
+   * - V9
+     - Fault with rows in flight. A row fault in S sets ``fault_reg`` at
+       the end of that cycle, in which row r + 4 is still issued. Up to
+       four later rows drain through S and C behind it. Their fault select
+       is blocked by ``fault_reg``, so the first fault keeps its code, row
+       and index, and their pass-state and flag writes serve only a table
+       that has failed. No backward pass follows.
+     - none
+     - The first fault wins as before, and the pass waits for the drain.
+     - ``tb_code_check`` (faults in each of the last rows and earlier,
+       two faults in one table), the lockstep run
+   * - V10
+     - Commit drain. Stage S adds one cycle to the drain of each pass and
+       finds a row fault one cycle later, so one more row is issued after
+       it. Against ``70a714a`` a commit ends two cycles later for a passing
+       table and for a fault in row W - 5 or earlier, one cycle later for a
+       fault in the last four rows and for ``EDGES`` and
+       ``CHECK_MISSING``, and no later for ``DIMS``. The synthesis notes
+       gave four, two and zero cycles against the pass before both stages,
+       unmeasured. A fault in row W - 4 ends three cycles later there, and
+       one in the last three rows two. T2 gave two cycles for stage L for
+       every fault before the last row, where a fault in the last three
+       rows ends one cycle later.
+     - low
+     - The synthesis notes give the cycle of ``finish`` from the stage
+       count, W and the faulty row, measured on all three units, and T2
+       is corrected. For a passing table of ``W_MAX`` rows the pass
+       counter of ``chv_code_sva`` reaches 2 W_MAX + 13, within its bound
+       of 2 W_MAX + 16. No latency of the specification depends on the
+       drain.
+     - ``tb_code_check`` (cycle of ``finish`` and count of flag writes on
+       every commit), the lockstep run
+   * - V11
+     - Results at the ports. Fault codes, rows and indices were the same
+       in all three units and in the model, including tables with two
+       faults in one row, which follow the order of the fault table. Every
+       flag write of a passing table was the same. For a failing table
+       each unit wrote the flag rows of the one before it and at most one
+       more forward row.
+     - none
+     - Only the end of a commit moved.
+     - ``tb_code_check``, ``errors_basic``, ``commit_rules``
+   * - V12
+     - Top-level tests and mutants. ``errors_basic``, ``commit_rules`` and
+       ``settings_errors`` pass in both builds (10 runs). ``errors_basic``
+       plants each row fault in row 0 or 1 of a two-row table, so it meets
+       only the drain after a fault in one of the last two rows.
+       Mutants m12, m13 and m14 are found at lines 455, 572 and 578 and
+       killed by ``random_plain``.
+     - low
+     - ``tb_code_check`` draws faults at every distance from the end of
+       the table and checks the drain after each. It is in the test list
+       in both builds and fails on the check pass of ``70a714a``, on each
+       of m12 to m14 and on three other planted faults run on copies.
+     - ``tb_code_check``, ``make mutants``
+   * - V13
+     - Names, comments and reset. The S registers follow the stage
+       naming. Their data registers are not reset and are qualified by
+       ``s_valid_reg``, which is reset with the other valids. The pass
+       state and the totals are not reset and are cleared in
+       ``PASS_DIMS`` before a row reads them. ``bank_hit`` and
+       ``bank_row`` are now plain copies of ``s_bank_hit_reg`` and
+       ``s_bank_row_reg``. Stage S declares 1,252 register bits in the
+       large build, and synthesis counts 1,231 more registers than on
+       ``382e8fd``. The file holds 530 lines of logic.
+     - none
+     - Nothing relies on an initial value, and ``make lint-small
+       lint-large`` passes.
+     - ``tb_code_check`` (resets within a commit)
+   * - V14
+     - Timing. ``make synth-large`` on ``cd45c0e``, whose RTL is that of
+       ``d823b82``, meets ``check_pass_stages`` with +0.88 ns, where
+       ``382e8fd`` failed it by 2.24 ns. The worst path of the group now
+       runs in stage L, from ``l_desc_valid_reg`` to ``b_early_index_reg``.
+       The worst ideal-clock endpoint of the build is the posterior loop
+       at -0.26 ns. The README and the synthesis notes still gave the
+       failing check pass as an open issue.
+     - low
+     - The README, its synthesis target and the synthesis notes give the
+       figures of ``cd45c0e``. The reduced and the small build were not
+       synthesized again.
+     - ``make synth-large``
+   * - V15
+     - Area. The write of the check seen bits decodes the check index of
+       each of the ``CPW`` descriptors against all ``M_MAX`` bits. A
+       progress note of the large synthesis counted about 9 % of the
+       gates at that line. The decoder is older than stage S, which only
+       moved its inputs from B to S registers.
+     - low
+     - Open. No change was made in this review.
+     - ``make synth-large``
 
 Review of the post-processor specification and RTL
 ---------------------------------------------------
