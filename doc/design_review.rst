@@ -496,9 +496,10 @@ of ``d823b82`` was run in lockstep with those of ``70a714a`` and of
 each build. The three units gave the same results on 3,550 commits: 1,472
 passing tables, 1,557 row faults (964 of them in the last four rows), 218
 ``DIMS``, 72 ``EDGES`` and 231 ``CHECK_MISSING`` faults. The runs also cut
-187 commits by a reset. The new unit testbench ``tb_code_check`` compares the
-unit with a model of the specification. The review found no RTL defect. It
-corrected the delays that the synthesis notes gave for the end of a commit.
+187 commits by a reset. The lockstep harness was a scratch testbench and is
+not kept. The new unit testbench ``tb_code_check`` compares the unit with a
+model of the specification. The review found no RTL defect. It corrected the
+delays that the synthesis notes gave for the end of a commit.
 
 .. list-table::
    :header-rows: 1
