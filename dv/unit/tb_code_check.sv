@@ -173,7 +173,7 @@ module tb_code_check;
     end
   end
 
-  // expected result, from the check pass section of the specification
+  // expected fault and occurrence flags
   byte exp_code;
   int  exp_row;
   int  exp_index;
