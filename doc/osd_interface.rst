@@ -256,7 +256,8 @@ The port takes one write burst at a time: ``s_axi_awready`` stays low from an
 accepted address until the write response has been accepted. Bursts must be
 INCR with ``AWSIZE`` 3 (8 bytes). A burst ends at ``WLAST``, and ``AWLEN`` is
 not checked against it. The address is aligned down to 8 bytes and increments
-by 8 per beat. Byte strobes apply per byte.
+by 8 per beat. It does not wrap at the top of the 20-bit range, so a beat past
+``0xFFFF8`` lies in neither region. Byte strobes apply per byte.
 
 Each beat is judged alone. A beat is written only if its address lies in one
 of the two regions and the table is free. The table is not free while a job
