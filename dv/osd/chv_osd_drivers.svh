@@ -3,6 +3,7 @@ class osd_knobs;
   int axil_delay = 3;
   int ready_pct = 100;
   int max_stall = 8;
+  int bready_delay = 0;
   bit manual_ready;
 
   static function int pick(int low, int high);
@@ -154,6 +155,7 @@ class osd_axi_master;
       vif.wlast <= 0;
       if (ctl.resets != epoch) break;
     end
+    if (knobs.bready_delay > 0) repeat (osd_knobs::pick(1, knobs.bready_delay)) @(posedge vif.clk);
     vif.bready <= 1;
     do @(posedge vif.clk); while (!(vif.bready && vif.bvalid && ctl.rst_n) && ctl.resets == epoch);
     resp = vif.bresp;

@@ -87,6 +87,9 @@ class osd_scoreboard;
   string least_slack_job;
   int tie_count;
   int same_cycle_clears[4];
+  int code_count[256];
+  int last_write_cycle = -1;
+  int beats_at_commit;
 
   // in-flight register checks, enabled by the tests that poll
   localparam int HISTORY = 64;
@@ -201,6 +204,7 @@ class osd_scoreboard;
     b_done = 0;
     b_axi_done = 0;
     burst_beat = -1;
+    last_write_cycle = -1;
     foreach (irq_event_cycle[b]) irq_event_cycle[b] = -1;
     quiet_from = 0;
   endfunction
@@ -419,6 +423,7 @@ class osd_scoreboard;
       return;
     end
     refused_flag = 0;
+    if (last_write_cycle == cycle) beats_at_commit++;
     pending = image.copy();
     pending.commit(table_n, table_m, table_e);
     state = TABLE_CHECKING;
@@ -548,26 +553,29 @@ class osd_scoreboard;
       burst_ok = !burst_bad;
     end
     if (axi.wvalid && axi.wready) begin
-      bit [19:0] addr = burst_addr + 20'(8 * burst_beat);
+      // the beat address counts on past the top of the port's range, where no region lies
+      int addr = int'(burst_addr) + 8 * burst_beat;
       bit written = 0;
       if (burst_beat < 0) osd_log::error("s_axi beat accepted with no burst address");
       if (!burst_bad && table_free(cycle)) begin
-        if (addr < 20'(2 * N_MAX + 8)) begin
+        if (addr < 2 * N_MAX + 8) begin
           for (int i = 0; i < 4; i++) begin
             int entry = addr / 2 + i;
             for (int b = 0; b < 2; b++) if (axi.wstrb[2*i+b]) image.ptr[entry][8*b +: 8] = axi.wdata[16*i+8*b +: 8];
           end
           written = 1;
-        end else if (addr >= 20'h10000 && addr < 20'(20'h10000 + 2 * E_MAX)) begin
+        end else if (addr >= 'h10000 && addr < 'h10000 + 2 * E_MAX) begin
           for (int i = 0; i < 4; i++) begin
-            int entry = (addr - 20'h10000) / 2 + i;
+            int entry = (addr - 'h10000) / 2 + i;
             for (int b = 0; b < 2; b++) if (axi.wstrb[2*i+b]) image.chk[entry][8*b +: 8] = axi.wdata[16*i+8*b +: 8];
           end
           written = 1;
         end
       end
-      if (written) state = TABLE_NONE;
-      else burst_ok = 0;
+      if (written) begin
+        state = TABLE_NONE;
+        last_write_cycle = cycle;
+      end else burst_ok = 0;
       burst_beat++;
       if (axi.wlast) burst_beat = -2;
     end
@@ -694,6 +702,7 @@ class osd_scoreboard;
     cov_chosen = want.candidate == 0 ? 0 : (want.candidate <= want.order ? 1 : 2);
     cov_stalled = stall_cycles > 0;
     result_cg.sample();
+    if (want.status == ST_REJECTED) code_count[want.error_code]++;
     if (want.status == ST_SUCCESS) chosen_count[cov_chosen]++;
     if (want.status == ST_SUCCESS && entry.tied) tie_count++;
     if (cov_overflow) overflow_count++;

@@ -1314,4 +1314,183 @@ class osd_tests;
     env.write_reg(REG_IRQ_STATUS, 32'hf);
     env.check_counters();
   endtask
+
+  // column 9 of weight heavy, every other column of weight 2
+  function osd_table weight_table(int heavy);
+    osd_table t = new();
+    int e = 0;
+    t.n = 24;
+    t.m = 40;
+    for (int j = 0; j < t.n; j++) begin
+      t.ptr[j] = e;
+      for (int k = 0; k < (j == 9 ? heavy : 2); k++) t.chk[e++] = (j + 3 * k) % t.m;
+    end
+    t.ptr[t.n] = e;
+    t.e = e;
+    return t;
+  endfunction
+
+  task automatic send_beats(bit [63:0] beats[$]);
+    env.send(env.make_job(beats));
+    env.drain();
+  endtask
+
+  // a job after every rejection cause, short packets ending on each syndrome beat
+  task automatic rejections();
+    osd_table t = osd_gen::random_table(70, 200, 6, 1);
+    int codes[] = '{ERR_NOT_COMMITTED, ERR_SETTINGS, ERR_SHORT, ERR_LONG, ERR_N_RANGE, ERR_M_RANGE, ERR_E_RANGE,
+                    ERR_POINTER_ORDER, ERR_POINTER_END, ERR_WEIGHT, ERR_CHECK_RANGE, ERR_CHECK_REPEAT};
+    bit [63:0] beats[$];
+    env.set_settings(127, C_MAX, 8);
+
+    // table written, not committed
+    env.load_table(t);
+    job_now(t);
+    env.drain();
+
+    // dimensions
+    env.commit(0, t.m, t.e);
+    job_now(t);
+    env.drain();
+    env.commit(t.n, 0, t.e);
+    job_now(t);
+    env.drain();
+    env.commit(t.n, M_MAX + 1, t.e);
+    job_now(t);
+    env.drain();
+    env.commit(t.n, t.m, E_MAX + 1);
+    job_now(t);
+    env.drain();
+
+    // column faults on copies of t
+    for (int fault = 0; fault < 4; fault++) begin
+      osd_table bad = t.copy();
+      int j;
+      do j = osd_knobs::pick(1, t.n - 2); while (t.weight(j) < 2);
+      case (fault)
+        0: bad.ptr[j+1] = bad.ptr[j] - 1;
+        1: bad.ptr[j+1] = t.e + 1;
+        2: bad.chk[bad.ptr[j]] = osd_knobs::pick(t.m, 16'hFFFF);
+        default: bad.chk[bad.ptr[j] + 1] = bad.chk[bad.ptr[j]];
+      endcase
+      env.load_and_commit(bad);
+      job_now(t);
+      env.drain();
+    end
+
+    // weight at the limit, then one above
+    for (int heavy = WEIGHT_MAX; heavy <= WEIGHT_MAX + 1; heavy++) begin
+      osd_table w = weight_table(heavy);
+      env.load_and_commit(w);
+      job_now(w);
+      env.drain();
+    end
+
+    // settings beyond the build
+    env.load_and_commit(t);
+    osd_gen::random_job(t, 1, beats);
+    env.set_settings(127, 0, 8);
+    send_beats(beats);
+    env.set_settings(127, C_MAX + 1, 8);
+    send_beats(beats);
+    env.set_settings(127, C_MAX, LAMBDA_MAX + 1);
+    send_beats(beats);
+    env.set_settings(127, C_MAX, 8);
+
+    // TLAST on every syndrome beat, on the first and the last but one soft beat, and late
+    for (int cut = 1; cut <= t.syndrome_beats() + 1; cut++) send_beats(beats[0:cut-1]);
+    send_beats(beats[0:beats.size()-2]);
+    send_beats({beats, 64'(0)});
+    send_beats({beats, beats[0:2]});
+    send_beats(beats);
+
+    osd_log::info($sformatf("rejected by code: %0d not committed, %0d settings, %0d short, %0d long, %0d %0d %0d %0d %0d %0d %0d %0d commit",
+                            env.sb.code_count[ERR_NOT_COMMITTED], env.sb.code_count[ERR_SETTINGS],
+                            env.sb.code_count[ERR_SHORT], env.sb.code_count[ERR_LONG], env.sb.code_count[ERR_N_RANGE],
+                            env.sb.code_count[ERR_M_RANGE], env.sb.code_count[ERR_E_RANGE],
+                            env.sb.code_count[ERR_POINTER_ORDER], env.sb.code_count[ERR_POINTER_END],
+                            env.sb.code_count[ERR_WEIGHT], env.sb.code_count[ERR_CHECK_RANGE],
+                            env.sb.code_count[ERR_CHECK_REPEAT]));
+    foreach (codes[i])
+      if (env.sb.code_count[codes[i]] == 0) osd_log::error($sformatf("no job rejected with code 0x%02h", codes[i]));
+    env.check_counters();
+  endtask
+
+  // bursts past the top of the address space, held write responses, a table beat in a commit's
+  // perform cycle, resets while the check pass runs and during the map clear
+  task automatic table_corners();
+    osd_table t = osd_gen::random_table(90, 100, 6, 1);
+    osd_table big = full_table();
+    bit [1:0] resp;
+    env.knobs.gap_pct = 0;
+    env.knobs.axil_delay = 0;
+    env.set_settings(127, C_MAX, 8);
+    env.load_and_commit(t);
+
+    // nothing is written past the top, so the table stays committed
+    for (int count = 1; count <= 6; count++) begin
+      bit [63:0] data[$];
+      bit [7:0] strb[$];
+      for (int b = 0; b < count; b++) begin
+        data.push_back({$urandom, $urandom});
+        strb.push_back(8'hff);
+      end
+      env.axi.write(count % 2 ? 20'hFFFF8 : 20'hFFFF0, data, strb, resp);
+      if (resp != 2'b10) osd_log::error($sformatf("burst of %0d beats past the top answered %b", count, resp));
+    end
+    jobs_on(t, 3, 1);
+    env.drain();
+
+    // write responses held back
+    env.knobs.bready_delay = 6;
+    env.load_and_commit(t);
+    env.knobs.bready_delay = 0;
+
+    // the same check beats again, with a commit request performed inside the burst
+    for (int round = 0; round < 6 && env.sb.beats_at_commit == 0; round++) begin
+      bit [63:0] data[$];
+      bit [7:0] strb[$];
+      for (int a = 0; a < (t.e + 3) / 4 && a < 64; a++) begin
+        data.push_back({t.chk[4*a+3], t.chk[4*a+2], t.chk[4*a+1], t.chk[4*a]});
+        strb.push_back(8'hff);
+      end
+      fork
+        env.axi.write(20'h10000, data, strb, resp);
+        begin
+          while (env.sb.burst_beat < 2 + round) @(posedge ctl.clk);
+          env.write_reg(REG_CONTROL, 32'h1);
+        end
+      join
+      wait_pass();
+    end
+    if (env.sb.beats_at_commit == 0) osd_log::error("no table beat fell in the perform cycle of a commit");
+    jobs_on(t, 3, 1);
+    env.drain();
+
+    // reset while the pass runs, then commit the same memory again
+    env.load_table(big);
+    env.write_reg(REG_TABLE_N, N_MAX);
+    env.write_reg(REG_TABLE_M, M_MAX);
+    env.write_reg(REG_TABLE_E, E_MAX);
+    env.write_reg(REG_CONTROL, 32'h1);
+    repeat (osd_knobs::pick(10, 200)) @(posedge ctl.clk);
+    if (env.sb.state != TABLE_CHECKING) osd_log::error("check pass not running at the reset");
+    reset(osd_knobs::pick(1, 4));
+
+    // reset again within the map clear
+    repeat (osd_knobs::pick(2, CLEAR_CYCLES - 2)) @(posedge ctl.clk);
+    reset(osd_knobs::pick(1, 4));
+    env.commit(N_MAX, M_MAX, E_MAX);
+    jobs_on(big, 2, 1);
+    env.drain();
+    env.load_and_commit(t);
+    jobs_on(t, 3, 1);
+    env.drain();
+
+    osd_log::info($sformatf("beats in a commit's perform cycle %0d, resets in the pass %0d and in the map clear %0d",
+                            env.sb.beats_at_commit, env.sb.reset_points[5], env.sb.reset_points[4]));
+    if (env.sb.reset_points[5] == 0) osd_log::error("no reset while the check pass ran");
+    if (env.sb.reset_points[4] == 0) osd_log::error("no reset during the map clear");
+    env.check_counters();
+  endtask
 endclass

@@ -185,6 +185,8 @@ module tb_osd_top;
       "axil_order": tests.axil_order();
       "candidates": tests.candidates();
       "interrupts": tests.interrupts();
+      "rejections": tests.rejections();
+      "table_corners": tests.table_corners();
       default: osd_log::error($sformatf("unknown test %s", name));
     endcase
     finish_test(name);
