@@ -11,9 +11,31 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 TARGET = 90.0
-PLAN_GROUPS = ("cg_job", "cg_packet", "cg_commit")
 BUILDS = ("large", "small")
+KINDS = ("top", "unit", "osd")
 AREAS = 20
+
+
+class Block:
+    def __init__(self, name, list_name, plan_groups):
+        self.name = name
+        self.list_name = list_name
+        self.plan_groups = plan_groups
+
+
+# the post-processor's figures are kept apart from the decoder's, each over its own runs and files
+DECODER = Block("decoder", "chv_{build}.f", ("cg_job", "cg_packet", "cg_commit"))
+OSD = Block("post-processor", "chv_osd_{build}.f", ("result_cg", "event_cg"))
+BLOCKS = (DECODER, OSD)
+
+
+def block_of_file(file):
+    return OSD if Path(file).name.startswith("chv_osd_") else DECODER
+
+
+def block_of_run(folder):
+    kind, _, name = (folder.split("_", 2) + ["", ""])[:3]
+    return OSD if kind == "osd" or (kind == "unit" and name.startswith("tb_osd_")) else DECODER
 
 
 def template(name):
@@ -139,36 +161,38 @@ def known_issues(path):
 
 
 def coverage_runs(testlist, coverage_list, known):
-    """Runs of the coverage list, with the test list's runs of every included build."""
+    """Runs of the coverage list, with the test list's runs of every included kind and build."""
     errors = []
     listed = []
     for raw in testlist.read_text().splitlines():
         words = list_words(raw)
-        if len(words) >= 4 and words[0] in ("top", "unit"):
+        if len(words) >= 4 and words[0] in KINDS:
             # every Verilator run starts from a random two-state state, so the marker adds nothing
             words = [word for word in words if word != "start=random"]
             listed.append(words)
-    included, own, skipped = [], [], {}
+    included, own, skipped = set(), [], {}
     for number, raw in enumerate(coverage_list.read_text().splitlines(), 1):
         words = list_words(raw)
         where = f"{shown(coverage_list)}:{number}"
         if not words:
             continue
         if words[0] == "include" and len(words) == 2 and words[1] in BUILDS:
-            included.append(words[1])
-        elif words[0] == "skip" and len(words) >= 5 and words[1] in ("top", "unit") and words[2] in BUILDS:
+            included |= {("top", words[1]), ("unit", words[1])}
+        elif words[0] == "include" and len(words) == 3 and words[1] == "osd" and words[2] in BUILDS:
+            included.add(("osd", words[2]))
+        elif words[0] == "skip" and len(words) >= 5 and words[1] in KINDS and words[2] in BUILDS:
             if not any(test[:3] == words[1:4] for test in listed):
                 errors.append(f"{where}: the test list has no {' '.join(words[1:4])} run")
             skipped[tuple(words[1:4])] = " ".join(words[4:])
-        elif len(words) >= 4 and words[0] in ("top", "unit") and words[1] in BUILDS:
+        elif len(words) >= 4 and words[0] in KINDS and words[1] in BUILDS:
             if not any(test[:3] == words[:3] for test in listed):
                 errors.append(f"{where}: the test list has no {' '.join(words[:3])} run")
             own.append(words)
         else:
-            errors.append(f"{where}: expected 'include <build>', 'skip <kind> <build> <name> <reason>' "
-                          "or '<kind> <build> <name> <seed> [plusargs]'")
+            errors.append(f"{where}: expected 'include <build>', 'include osd <build>', "
+                          "'skip <kind> <build> <name> <reason>' or '<kind> <build> <name> <seed> [plusargs]'")
     replaced = {tuple(words[:3]) for words in own} | set(skipped)
-    runs = [test for test in listed if test[1] in included and tuple(test[:3]) not in replaced]
+    runs = [test for test in listed if tuple(test[:2]) in included and tuple(test[:3]) not in replaced]
     runs += own
     # a known failing test leaves incomplete data, so it is reported and left out
     for words in runs:
@@ -188,44 +212,45 @@ def run_tests(args, out, runs):
     testlist.write_text("".join(" ".join(words) + "\n" for words in runs))
     command = [sys.executable, str(ROOT / "dv/run_tests.py"), "--testlist", str(testlist),
                "--known-issues", os.devnull, "--out-dir", str(out), "--jobs", str(args.jobs), "--timeout", str(args.timeout)]
-    builds = sorted({words[1] for words in runs})
-    print(f"running {len(runs)} simulations of the {' and '.join(builds)} build", flush=True)
+    counts = defaultdict(int)
+    for words in runs:
+        counts[(block_of_run(run_folder(words)).name, words[1])] += 1
+    shares = [f"{count} of the {block} {build} build" for (block, build), count in sorted(counts.items())]
+    print(f"running {len(runs)} simulations, {', '.join(shares)}", flush=True)
     return subprocess.run(command, cwd=ROOT).returncode
 
 
-def rtl_files(builds):
+def rtl_files(block, builds):
     files = set()
     for build in builds:
-        for raw in (ROOT / f"rtl/chv_{build}.f").read_text().splitlines():
+        for raw in (ROOT / "rtl" / block.list_name.format(build=build)).read_text().splitlines():
             word = raw.strip()
-            if word.startswith("rtl/") and word.endswith(".v"):
+            if word.startswith("rtl/") and word.endswith(".v") and block_of_file(word) is block:
                 files.add(word)
     return sorted(files)
 
 
-def merge(out):
-    inputs = sorted((out / "sim").glob("*/run_*.dat"))
-    merged = out / "merged.dat"
-    if inputs:
-        command = template("COV_MERGE").format(
-            output=shlex.quote(str(merged)),
-            inputs=" ".join(shlex.quote(str(path)) for path in inputs))
-        result = subprocess.run(command, shell=True, cwd=ROOT, capture_output=True, text=True)
-        if result.returncode != 0 or not merged.exists():
-            sys.exit(f"merging the coverage data failed:\n{result.stdout}{result.stderr}")
-        annotated = out / "annotated"
-        command = template("COV_ANNOTATE").format(
-            folder=shlex.quote(str(annotated)), input=shlex.quote(str(merged)))
-        subprocess.run(command, shell=True, cwd=ROOT, capture_output=True, text=True)
-    return inputs, merged
+def merge(inputs, merged):
+    command = template("COV_MERGE").format(
+        output=shlex.quote(str(merged)),
+        inputs=" ".join(shlex.quote(str(path)) for path in inputs))
+    result = subprocess.run(command, shell=True, cwd=ROOT, capture_output=True, text=True)
+    if result.returncode != 0 or not merged.exists():
+        sys.exit(f"merging the coverage data failed:\n{result.stdout}{result.stderr}")
 
 
-def code_figures(points, exclusions, arms, record=True):
+def annotate(merged, annotated):
+    command = template("COV_ANNOTATE").format(
+        folder=shlex.quote(str(annotated)), input=shlex.quote(str(merged)))
+    subprocess.run(command, shell=True, cwd=ROOT, capture_output=True, text=True)
+
+
+def code_figures(points, exclusions, arms, block, record=True):
     lines = defaultdict(lambda: defaultdict(int))
     branches = defaultdict(lambda: defaultdict(int))
     for fields, count in points:
         file = fields.get("f", "")
-        if not file.startswith("rtl/"):
+        if not file.startswith("rtl/") or block_of_file(file) is not block:
             continue
         kind = fields.get("t")
         if kind == "line":
@@ -262,12 +287,12 @@ def code_figures(points, exclusions, arms, record=True):
     return figures
 
 
-def unreached_instances(points, exclusions):
+def unreached_instances(points, exclusions, block):
     counts = defaultdict(int)
     for fields, count in points:
         file = fields.get("f", "")
         kind = fields.get("t")
-        if file.startswith("rtl/") and kind in ("line", "branch"):
+        if file.startswith("rtl/") and block_of_file(file) is block and kind in ("line", "branch"):
             line = int(fields.get("l", 0))
             arm = fields.get("o", "") if kind == "branch" else None
             if not any(item.covers(file, line, arm) for item in exclusions):
@@ -290,15 +315,15 @@ def runs_of(missed):
     return runs
 
 
-def cover_figures(points, exclusions):
+def cover_figures(points, exclusions, block):
     bins = defaultdict(int)
     for fields, count in points:
         name = fields.get("h", "")
         if fields.get("t") == "covergroup":
             name = name.replace("__vlAnonCG_", "")
-            if name.split(".")[0] in PLAN_GROUPS:
+            if name.split(".")[0] in block.plan_groups:
                 bins[("plan", name)] += count
-        elif fields.get("t") == "user":
+        elif fields.get("t") == "user" and block_of_file(fields.get("f", "")) is block:
             file = Path(fields.get("f", "")).name
             bins[("assertion", f"{file}:{fields.get('o', '')}")] += count
     rows = []
@@ -335,7 +360,6 @@ def main():
     failures += errors
     if not runs:
         sys.exit(f"{shown(args.coverage_list)} selects no run")
-    builds = sorted({words[1] for words in runs})
 
     # simulations
     if not args.report_only:
@@ -346,18 +370,69 @@ def main():
         if run_tests(args, out, runs) != 0:
             failures.append("a coverage run failed, so the coverage is incomplete")
 
-    # merge
-    inputs, merged = merge(out)
+    # merge, every run for the annotated sources
+    inputs = sorted((out / "sim").glob("*/run_*.dat"))
     if not inputs:
         sys.exit(f"no coverage data under {shown(out / 'sim')}")
     if len(inputs) != len(runs):
         failures.append(f"{len(runs)} simulations were listed but {len(inputs)} left coverage data")
-    points = read_points(merged)
+    merge(inputs, out / "merged.dat")
+    annotate(out / "merged.dat", out / "annotated")
+
+    report = []
+    summary = []
+    for block in BLOCKS:
+        block_runs = [words for words in runs if block_of_run(run_folder(words)) is block]
+        block_inputs = [path for path in inputs if block_of_run(path.parent.name) is block]
+        if not block_runs:
+            failures.append(f"{shown(args.coverage_list)} selects no run of the {block.name}")
+            continue
+        if not block_inputs:
+            failures.append(f"the {block.name} runs left no coverage data")
+            continue
+        merged = out / ("merged_osd.dat" if block is OSD else "merged_decoder.dat")
+        merge(block_inputs, merged)
+        failures += report_block(block, block_runs, block_inputs, read_points(merged), exclusions, args,
+                                 report, summary)
+
+    for item in exclusions:
+        where = f"{shown(args.exclusions)}:{item.number}"
+        if not item.used:
+            failures.append(f"{where}: exclusion matches no coverage point")
+        elif item.hit and item.kind != "nocode":
+            failures.append(f"{where}: excluded point was hit {item.hit} times, so its reason no longer holds")
+
+    report += summary
+    for test, reason in skipped.items():
+        report.append(f"  not run       {' '.join(test)}: {reason}")
+    excluded = defaultdict(int)
+    for item in exclusions:
+        excluded[item.kind] += 1
+    report.append(f"  exclusions    {len(exclusions)} entries: {excluded['rtl']} on code, {excluded['cover']} on cover "
+                  f"points, {excluded['nocode']} files without code")
+
+    text = "\n".join(report) + "\n"
+    (out / "report.txt").write_text(text)
+    print(text, end="")
+    print(f"annotated sources in {shown(out / 'annotated')}, report in {shown(out / 'report.txt')}")
+    for failure in failures:
+        print("FAIL", failure)
+    print("coverage", "FAILED" if failures else "PASSED")
+    return 1 if failures else 0
+
+
+def run_folder(words):
+    return "_".join(words[:3] if words[0] == "unit" else words[:2])
+
+
+def report_block(block, runs, inputs, points, exclusions, args, report, summary):
+    failures = []
+    builds = sorted({words[1] for words in runs})
 
     # lines and branches
     arms = []
-    figures = code_figures(points, exclusions, arms)
-    for file in rtl_files(builds):
+    figures = code_figures(points, exclusions, arms, block)
+    for file in rtl_files(block, builds):
         empty = next((item for item in exclusions if item.kind == "nocode" and item.target == file), None)
         if empty:
             empty.used = True
@@ -366,7 +441,10 @@ def main():
                             "but has coverage points")
         elif not empty and file not in figures:
             failures.append(f"{file} has no coverage data")
-    report = [f"{'file':28} {'lines':>14} {'branches':>14} {'excluded':>9}"]
+    if report:
+        report.append("")
+    report.append(f"{block.name}, {' and '.join(builds)} build")
+    report.append(f"{'file':28} {'lines':>14} {'branches':>14} {'excluded':>9}")
     totals = [0, 0, 0, 0]
     areas = []
     for file, (lh, lt, bh, bt, ls, bs, missed) in figures.items():
@@ -379,9 +457,9 @@ def main():
     report.append(f"{'total':28} {totals[0]:5}/{totals[1]:<5} {line_total:5.1f} "
                   f"{totals[2]:5}/{totals[3]:<5} {branch_total:5.1f}")
     if line_total < TARGET:
-        failures.append(f"line coverage {line_total:.1f} % is below {TARGET:.0f} %")
+        failures.append(f"{block.name} line coverage {line_total:.1f} % is below {TARGET:.0f} %")
     if branch_total < TARGET:
-        failures.append(f"branch coverage {branch_total:.1f} % is below {TARGET:.0f} %")
+        failures.append(f"{block.name} branch coverage {branch_total:.1f} % is below {TARGET:.0f} %")
 
     report.append("")
     report.append("largest uncovered areas")
@@ -403,14 +481,14 @@ def main():
     report.append("")
     report.append("points not reached in these instances of each build")
     for build in builds:
-        for file, line, arm, instance in unreached_instances(build_points[build], exclusions):
+        for file, line, arm, instance in unreached_instances(build_points[build], exclusions, block):
             report.append(f"  {build:5} {file}:{line} {arm} in {instance}")
 
     # cover points
     report.append("")
     report.append("cover points")
     cover_hit = cover_missed = cover_excluded = 0
-    for kind, name, count, waived in cover_figures(points, exclusions):
+    for kind, name, count, waived in cover_figures(points, exclusions, block):
         if waived:
             state = f"excluded, hit {count}" if count else "excluded"
             cover_excluded += 1
@@ -422,46 +500,30 @@ def main():
             cover_missed += 1
         report.append(f"  {kind:9} {name:56} {state}")
     if cover_missed:
-        failures.append(f"{cover_missed} cover points were never hit")
-
-    for item in exclusions:
-        where = f"{shown(args.exclusions)}:{item.number}"
-        if not item.used:
-            failures.append(f"{where}: exclusion matches no coverage point")
-        elif item.hit and item.kind != "nocode":
-            failures.append(f"{where}: excluded point was hit {item.hit} times, so its reason no longer holds")
+        failures.append(f"{cover_missed} cover points of the {block.name} were never hit")
+    if not any(kind == "plan" for kind, _, _, _ in cover_figures(points, [], block)):
+        failures.append(f"the {block.name} runs left no bin of the test plan's covergroups")
 
     # summary
     excluded_lines = sum(figure[4] for figure in figures.values())
     excluded_arms = sum(figure[5] for figure in figures.values())
-    report.append("")
-    report.append(f"summary, {' and '.join(builds)} build, {len(inputs)} of {len(runs)} runs with data")
-    report.append(f"  lines         {totals[0]}/{totals[1]} {line_total:.1f} % (target {TARGET:.0f} %)")
-    report.append(f"  branches      {totals[2]}/{totals[3]} {branch_total:.1f} % (target {TARGET:.0f} %)")
+    summary.append("")
+    summary.append(f"summary of the {block.name}, {' and '.join(builds)} build, "
+                   f"{len(inputs)} of {len(runs)} runs with data")
+    summary.append(f"  lines         {totals[0]}/{totals[1]} {line_total:.1f} % (target {TARGET:.0f} %)")
+    summary.append(f"  branches      {totals[2]}/{totals[3]} {branch_total:.1f} % (target {TARGET:.0f} %)")
     for build in builds:
-        build_figures = code_figures(build_points[build], exclusions, [], record=False).values()
+        build_figures = code_figures(build_points[build], exclusions, [], block, record=False).values()
         hit = [sum(figure[index] for figure in build_figures) for index in range(4)]
         if not hit[1]:
-            report.append(f"  {build + ' build':13} no coverage data")
-            failures.append(f"the {build} build left no coverage data")
+            summary.append(f"  {build + ' build':13} no coverage data")
+            failures.append(f"the {build} build of the {block.name} left no coverage data")
             continue
-        report.append(f"  {build + ' build':13} lines {hit[0]}/{hit[1]} {percent(hit[0], hit[1]):.1f} %, "
-                      f"branches {hit[2]}/{hit[3]} {percent(hit[2], hit[3]):.1f} %")
-    report.append(f"  cover points  {cover_hit} hit, {cover_missed} missed, {cover_excluded} excluded")
-    for test, reason in skipped.items():
-        report.append(f"  not run       {' '.join(test)}: {reason}")
-    report.append(f"  exclusions    {len(exclusions)} entries: {excluded_lines} lines, {excluded_arms} branch arms, "
-                  f"{cover_excluded} cover points, "
-                  f"{sum(item.kind == 'nocode' for item in exclusions)} files without code")
-
-    text = "\n".join(report) + "\n"
-    (out / "report.txt").write_text(text)
-    print(text, end="")
-    print(f"annotated sources in {shown(out / 'annotated')}, report in {shown(out / 'report.txt')}")
-    for failure in failures:
-        print("FAIL", failure)
-    print("coverage", "FAILED" if failures else "PASSED")
-    return 1 if failures else 0
+        summary.append(f"  {build + ' build':13} lines {hit[0]}/{hit[1]} {percent(hit[0], hit[1]):.1f} %, "
+                       f"branches {hit[2]}/{hit[3]} {percent(hit[2], hit[3]):.1f} %")
+    summary.append(f"  cover points  {cover_hit} hit, {cover_missed} missed, {cover_excluded} excluded")
+    summary.append(f"  excluded      {excluded_lines} lines, {excluded_arms} branch arms")
+    return failures
 
 
 if __name__ == "__main__":
