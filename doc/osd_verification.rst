@@ -195,6 +195,19 @@ Test                 Contents
                      event, clears of one bit and of all, and a clear of
                      done or error aimed at the cycle of the last result
                      beat, with the beat released from the sink by the test
+``rejections``       a job rejected with each of the twelve error codes,
+                     including the weight fault one edge above
+                     ``COL_WEIGHT_MAX`` after a commit at the limit, and
+                     short packets whose ``TLAST`` falls on each syndrome
+                     beat of a four-beat syndrome. Each code is counted in
+                     the results and required
+``table_corners``    bursts that run past the top of the table port's
+                     address range, write responses held back, a commit
+                     request performed in the cycle of a table beat, a
+                     reset while a check pass runs and a second reset
+                     during the map clear that follows, with the table
+                     committed again from memory afterwards. The beat at
+                     the commit and both resets are counted and required
 ===================  ==========================================================
 
 The case file of a decoding window ends with the Z logical operators of the
@@ -221,7 +234,8 @@ results in the file and fails when they differ from the ``figure`` lines.
 Coverage
 --------
 
-Covergroups of the scoreboard sample every result and every abort and reset.
+Covergroups of the scoreboard sample every result (``result_cg``) and every
+abort and reset (``event_cg``).
 
 ==================  ============================================================
 Cover point         Bins
@@ -240,8 +254,77 @@ reset point         idle, s_axis packet, s_axi burst, m_axis result, map clear,
 ==================  ============================================================
 
 The tests also report the abort and reset points they reached and fail when a
-point they aim at is missed. Verilator reports cover-point coverage from its
-coverage data.
+point they aim at is missed.
+
+Code coverage
+-------------
+
+``make coverage`` measures the post-processor together with the decoder
+under Verilator and reports the two blocks apart. The post-processor's
+figures count the files ``rtl/chv_osd_*.v`` over its own runs, which are the
+``osd`` lines of both builds and the small build's runs of ``tb_osd_elim``.
+As for the decoder, a line or branch arm is covered when any instance
+reaches it in either build, so the figures are merged over both builds. The
+target is 90 % of the lines and 90 % of the branches, summed over the files
+after the exclusions. Every bin of ``result_cg`` and ``event_cg`` and every ``cover``
+statement of the post-processor's bound checkers must be hit or excluded.
+The bins are counted from Verilator's coverage data, because
+``get_coverage()`` returns 0 there.
+
+The coverage list takes every ``osd`` line of the small build, so a test
+added to the test list is measured without an edit, and eleven short lines
+of the large build. Both builds have the same 696 lines and 572 branch arms
+in these files, so the large build adds instances but no source point. The
+report lists, for information, the points that the instances of each build
+leave unreached.
+
+The tests ``rejections`` and ``table_corners`` were written for the points
+that the other tests left: a short packet ending on a later syndrome beat,
+a burst past the top of the table port, a held write response, a table beat
+in the perform cycle of a commit, the codes ``M_RANGE``, ``E_RANGE`` and
+``WEIGHT`` on a job, and resets during the check pass and the map clear.
+
+=============================  ===============================================
+Excluded                       Reason
+=============================  ===============================================
+``chv_osd_top``                instances and continuous assignments only,
+                               which Verilator gives no line or branch points
+``zero_ready`` else arm in     ``zero_ready`` decodes ``OUT_ZERO``, the state
+``chv_osd_out``                of that arm, so it is always true there
+status 3 and its two bins      an internal error needs a correction that
+crossed with backpressure      fails the final check, which a working core
+                               never sends (see `Not covered`_)
+=============================  ===============================================
+
+``make coverage`` on commit ``bfc2711`` gave the figures below, and the
+target passed with all 148 runs. With two simulations at a time
+(``COVERAGE_ARGS="--jobs 2"``, ``NPROC=4``) on this machine of 8 cores under
+a load average of about 25, the whole target took 19.0 minutes. The
+post-processor's part alone, 57 runs with its two coverage compiles, took
+4.0 minutes in a separate run with ``--jobs 2``.
+
+=========================  ==============  ===============
+File                       Lines           Branches
+=========================  ==============  ===============
+``chv_osd_cs.v``           61/61           54/54
+``chv_osd_elim.v``         125/125         94/94
+``chv_osd_intake.v``       81/81           66/66
+``chv_osd_out.v``          87/87           91/91
+``chv_osd_regs.v``         61/61           54/54
+``chv_osd_select.v``       151/151         92/92
+``chv_osd_table.v``        39/39           64/64
+``chv_osd_table_pass.v``   91/91           56/56
+total                      696/696 (100%)  571/571 (100%)
+=========================  ==============  ===============
+
+Every bin of the two covergroups and all six ``cover`` statements of the
+checkers were hit, apart from the three excluded bins. Note that the arm of
+``chv_osd_out`` that selects status 3 after the final check counts as
+reached, although no run sent an internal error. Its 12 hits are
+evaluations before the first reset, while the state register holds its
+random start value. A rerun of ``osd small cases 4`` from a random start
+gave 6 such hits with no job reaching the final check, and from a zero start
+none. Without them the branch figure would be 570 of 571.
 
 Mutants
 -------

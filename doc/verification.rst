@@ -1048,15 +1048,22 @@ coverage list in parallel on every core, merges the data of all runs and
 reports each file of ``rtl/``. Testbench, model and assertion code is left
 out of the figures. ``.ci/run`` runs the target.
 
+The decoder and the post-processor are reported apart. The decoder's
+figures count its own files over the ``top`` runs and the unit runs of its
+units, and the post-processor's count ``rtl/chv_osd_*.v`` over the ``osd``
+runs and the runs of ``tb_osd_elim``, as the section Code coverage of the
+Ordered-statistics post-processor verification plan describes. The RAM
+wrapper ``chv_ram_1p`` is counted with the decoder.
+
 A line is a source line of a procedural statement as Verilator counts it, so
 continuous assignments and port connections have no line count. A branch is
 one arm of an ``if`` or of a ``?:`` operator. A point that is reached in any
 instance of a module, in either build, is covered.
 
 The target is 90 % of the lines and 90 % of the branches, each summed over
-all RTL files after the exclusions. ``make coverage`` fails when:
+the block's RTL files after the exclusions. ``make coverage`` fails when:
 
-* either total is below the target,
+* either total of either block is below the target,
 * a run of the list fails or times out (900 s per run), or a run leaves no
   coverage data,
 * a file of a build's file list has no coverage data and is not listed as
@@ -1086,7 +1093,8 @@ Coverage list
 
 ``dv/tests/coverage_list.txt`` names the runs. ``include small`` takes every
 ``top`` and ``unit`` run of the small build from ``dv/tests/testlist.txt``,
-so a test added there is measured without an edit. A run line in the test
+and ``include osd small`` every ``osd`` run of it, so a test added there is
+measured without an edit. A run line in the test
 list format replaces the test list's runs of the same kind, build and test,
 and for a build that is not included it adds the run. A line
 ``skip <kind> <build> <test> <reason>`` leaves the test out, and the report
