@@ -11,6 +11,10 @@ ROOT = Path(__file__).resolve().parent.parent.parent
 SLANG_OPTIONS = ["--unroll-limit=1000000"]
 TABLE = ROOT / "dv/mutants/table.tsv"
 PROOFS = ROOT / "dv/mutants/proofs"
+# A part select indexed by a product (a[i*W +: W]) becomes a shift by a 32-bit amount, which the
+# mapping of out-of-range selects turns into hundreds of thousands of multiplexers. peepopt divides
+# the product out first, so the multiplexers keep the width of the index.
+FOLD = ["opt -fast", "wreduce", "peepopt", "opt_clean"]
 
 
 def table_row(mutant):
@@ -33,7 +37,7 @@ def build_list(build):
     return defines, sources
 
 
-def read_units(defines, sources, tops, cut, params=()):
+def read_units(defines, sources, tops, cut, params=(), fold=False, exposed=(), free_units=()):
     options = ["-I", str(ROOT / "rtl")] + [f"-D {define}" for define in defines]
     if not cut:
         command = ["read_slang"] + SLANG_OPTIONS + options + [str(source) for source in sources]
@@ -48,15 +52,21 @@ def read_units(defines, sources, tops, cut, params=()):
         script += ["design -reset", read]
         if params:
             script.append(" ".join(["chparam"] + [f"-set {name} {value}" for name, value in params] + [top]))
-        script += [f"hierarchy -top {top}", f"rename -top {top}", "blackbox *chv_ram_*", "proc", "flatten",
-                   "expose -evert -sep __ t:*chv_ram_*", f"hierarchy -top {top}", f"design -save unit_{index}"]
+        boxes = " ".join(["*chv_ram_*"] + list(free_units))
+        script += [f"hierarchy -top {top}", f"rename -top {top}", f"blackbox {boxes}", "proc", "flatten"]
+        if fold:
+            script += FOLD
+        if exposed:
+            script += ["memory_map", "opt_clean"] + [f"expose w:{name}" for name in exposed]
+        boxes = " ".join(f"t:{box}" for box in boxes.split())
+        script += [f"expose -evert -sep __ {boxes}", f"hierarchy -top {top}", f"design -save unit_{index}"]
     script.append("design -reset")
     script += [f"design -copy-from unit_{index} {top}" for index, top in enumerate(tops)]
     return script
 
 
-def ports_of(module, defines, sources, work, cut, params=()):
-    script = "; ".join(read_units(defines, sources, [module], cut, params))
+def ports_of(module, defines, sources, work, cut, params=(), fold=False, exposed=()):
+    script = "; ".join(read_units(defines, sources, [module], cut, params, fold, exposed))
     script += f"; hierarchy -top {module}; write_json -compat-int {work}/ports.json"
     result = subprocess.run(["yosys", "-q", "-p", script], capture_output=True, text=True)
     if result.returncode != 0:
@@ -64,6 +74,10 @@ def ports_of(module, defines, sources, work, cut, params=()):
     design = json.loads((work / "ports.json").read_text())
     ports = design["modules"][module]["ports"]
     return [(name, port["direction"], len(port["bits"])) for name, port in ports.items()]
+
+
+def safe(name):
+    return re.sub(r"\W", "_", name)
 
 
 def escaped(name):
@@ -149,6 +163,46 @@ def generic_miter(module, ports, when, consumer, cut):
     return "\n".join(lines) + "\n"
 
 
+def observe_harness(twin, ports, body):
+    inputs = [(name, width) for name, direction, width in ports if direction == "input" and name != "clk"]
+    outputs = [(name, width) for name, direction, width in ports if direction == "output"]
+    if "rst_n" not in [name for name, _ in inputs]:
+        sys.exit(f"{twin} has no rst_n input")
+
+    lines = ["module mutant_miter ("]
+    declarations = ["    input logic clk"]
+    declarations += [f"    input logic [{width - 1}:0] in_{safe(name)}" for name, width in inputs]
+    lines.append(",\n".join(declarations))
+    lines.append(");")
+    lines.append("")
+    lines.append("  logic reset_done = 1'b0;")
+    lines.append("  always_ff @(posedge clk) reset_done <= 1'b1;")
+    lines.append("  wire shared_rst_n = reset_done & in_rst_n;")
+    lines.append("")
+    for name, width in outputs:
+        lines.append(f"  wire [{width - 1}:0] mutant_{safe(name)};")
+    lines.append("")
+
+    connections = ["      .clk(clk)"]
+    for name, direction, _ in ports:
+        if name == "clk":
+            continue
+        if name == "rst_n":
+            connections.append("      .rst_n(shared_rst_n)")
+        elif direction == "input":
+            connections.append(f"      .{escaped(name)}(in_{safe(name)})")
+        else:
+            connections.append(f"      .{escaped(name)}(mutant_{safe(name)})")
+    lines.append(f"  {twin} u_mutant (")
+    lines.append(",\n".join(connections))
+    lines.append("  );")
+    lines.append("")
+    lines.append(body.rstrip("\n"))
+    lines.append("")
+    lines.append("endmodule")
+    return "\n".join(lines) + "\n"
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("mutant")
@@ -159,17 +213,31 @@ def main():
     parser.add_argument("--depth", type=int, default=20)
     parser.add_argument("--cut-memories", action="store_true",
                         help="replace the RAM wrappers by shared read data and compare their inputs")
+    parser.add_argument("--fold-selects", action="store_true",
+                        help="fold index products of part selects before mapping, with --cut-memories only")
     parser.add_argument("--param", action="append", default=[], metavar="NAME=VALUE",
                         help="parameter of the compared unit, with --cut-memories only")
     parser.add_argument("--when", action="append", default=[], metavar="OUTPUT=EXPR",
                         help="compare OUTPUT only where EXPR holds")
     parser.add_argument("--consumer", action="append", default=[], metavar="INPUT=EXPR",
                         help="compare two faultless copies whose INPUT agrees only where EXPR holds")
+    parser.add_argument("--expose", action="append", default=[], metavar="WIRE",
+                        help="internal wire of the unit made an output, with --cut-memories only")
+    parser.add_argument("--observe", metavar="FILE",
+                        help="checker of proofs/ on the faulty copy alone instead of a miter, with --cut-memories only")
+    parser.add_argument("--free-unit", action="append", default=[], metavar="MODULE",
+                        help="unit removed with its outputs left free, with --observe only")
     args = parser.parse_args()
 
     params = [tuple(item.split("=", 1)) for item in args.param]
     if params and not args.cut_memories:
         sys.exit("--param needs --cut-memories")
+    for option, value in (("--fold-selects", args.fold_selects), ("--expose", args.expose),
+                          ("--observe", args.observe)):
+        if value and not args.cut_memories:
+            sys.exit(f"{option} needs --cut-memories")
+    if args.free_unit and not args.observe:
+        sys.exit("--free-unit needs --observe")
     row = table_row(args.mutant)
     faulty = Path(row["file"]).name
     build = args.build or ("osd_small" if faulty.startswith("chv_osd_") else "small")
@@ -197,32 +265,54 @@ def main():
         extra[-1].write_text(text)
 
     harness = PROOFS / f"{args.mutant}.sv"
-    if harness.exists():
+    if args.observe:
+        # the faulty copy alone, read once, with the read data of its memories left free
+        unit = args.work / "unit.il"
+        script = read_units(defines, sources + [twin] + extra, [f"{module}_mutant"], True, params,
+                            args.fold_selects, args.expose, args.free_unit)
+        script += [f"write_rtlil {unit}", f"write_json -compat-int {args.work}/ports.json"]
+        result = subprocess.run(["yosys", "-q", "-p", "; ".join(script)], capture_output=True, text=True)
+        if result.returncode != 0:
+            sys.exit(f"reading {module}_mutant failed:\n{result.stderr}")
+        design = json.loads((args.work / "ports.json").read_text())
+        ports = design["modules"][f"{module}_mutant"]["ports"]
+        ports = [(name, port["direction"], len(port["bits"])) for name, port in ports.items()]
+        miter = args.work / "mutant_miter.sv"
+        miter.write_text(observe_harness(f"{module}_mutant", ports, (PROOFS / args.observe).read_text()))
+    elif harness.exists():
         miter = harness
     else:
         miter = args.work / "mutant_miter.sv"
         when = dict(item.split("=", 1) for item in args.when)
         consumer = dict(item.split("=", 1) for item in args.consumer)
-        ports = ports_of(module, defines, sources, args.work, args.cut_memories, params)
+        ports = ports_of(module, defines, sources, args.work, args.cut_memories, params, args.fold_selects,
+                         args.expose)
         cut = set()
         if args.cut_memories:
             plain = ports_of(module, defines, sources, args.work, False)
             cut = {name for name, _, _ in ports} - {name for name, _, _ in plain}
         miter.write_text(generic_miter(module, ports, when, consumer, cut))
 
-    if args.cut_memories:
+    if args.observe:
+        # only the logic that the checker reads is kept
+        read = "\n".join([f"read_rtlil {unit}", f"read_verilog -sv -formal {miter}", "hierarchy -top mutant_miter",
+                          "proc", "flatten", "opt_clean -purge"])
+    elif args.cut_memories:
         if harness.exists():
             sys.exit(f"{harness} and --cut-memories do not go together")
-        tops = [module] if consumer else [module, f"{module}_mutant"]
+        tops = [module] if args.consumer else [module, f"{module}_mutant"]
         units = sources + [twin] + extra
-        read = "\n".join(read_units(defines, units, tops, True, params) + [f"read_verilog -sv -formal {miter}"])
+        read = "\n".join(read_units(defines, units, tops, True, params, args.fold_selects, args.expose) +
+                         [f"read_verilog -sv -formal {miter}"])
     else:
         read = ["read_slang"] + SLANG_OPTIONS + ["-I", str(ROOT / "rtl")] + [f"-D {define}" for define in defines]
         read += [str(source) for source in sources] + [str(twin)] + [str(path) for path in extra]
         read = " ".join(read + [str(miter), "--top", "mutant_miter"])
 
-    # registers without a reset start at zero in both copies, one shared power-up state
+    # registers without a reset start at zero in both copies, one shared power-up state,
+    # and at any value in a faulty copy checked alone
     # out-of-range selects of the cut units read a free value of their own in each copy
+    initial = "" if args.observe else "setundef -zero -init\n"
     undefined = "techmap t:$shiftx\nsetundef -anyseq\n" if args.cut_memories else ""
     sby = f"""[tasks]
 pdr
@@ -247,8 +337,7 @@ bmc: smtbmc yices
 prep -top mutant_miter
 memory_map
 opt_clean
-setundef -zero -init
-{undefined}"""
+{initial}{undefined}"""
     (args.work / "mutant.sby").write_text(sby)
     print(args.work / "mutant.sby")
 
