@@ -256,44 +256,65 @@ drawn. A row of ``chv_osd_elim`` must be caught by ``tb_osd_elim``, and every
 other row by a test of kind ``osd`` in the small build. The rows run with the
 decoder rows in ``make mutants``, and ``MUTANTS="m31 m32"`` selects rows.
 
-``make mutants`` on commit ``e4c5036`` (``MUTANT_JOBS=2``) gave the following
-results in 139 s. The tests named in the table passed on the unchanged copy.
+``make mutants`` on commit ``f87f94f`` (``MUTANT_JOBS=2``) gave the following
+results in 236 s, of which the three proofs of m36 took 176 s in one slot.
+The tests named in the table passed on the unchanged copy.
 
-=====  ==============  ========  ========  ====================  ========
+=====  ==============  ========  ========  ====================  ==========
 Row    Unit            Class     Operator  Test                  Result
-=====  ==============  ========  ========  ====================  ========
+=====  ==============  ========  ========  ====================  ==========
 m31    ``osd_cs``      control   add       ``random 1``          killed
 m32    ``osd_elim``    control   const     ``tb_osd_elim 1``     killed
 m33    ``osd_elim``    datapath  eq        ``tb_osd_elim 1``     killed
 m34    ``osd_intake``  control   cond      ``traffic 1``         killed
 m35    ``osd_intake``  datapath  not       ``traffic 1``         killed
-m36    ``osd_intake``  datapath  const     ``traffic 1``         survived
+m36    ``osd_intake``  datapath  const     ``traffic 1``         equivalent
 m37    ``osd_intake``  datapath  index     ``traffic 1``         killed
 m38    ``osd_regs``    datapath  const     ``commit_faults 1``   killed
 m39    ``osd_regs``    control   cond      ``commit_faults 1``   killed
 m40    ``osd_select``  control   const     ``random 1``          killed
-m41    ``osd_select``  control   const     ``random 1``          survived
-m42    ``osd_select``  control   const     ``random 1``          survived
+m41    ``osd_select``  control   const     ``random 1``          equivalent
+m42    ``osd_select``  control   const     ``random 1``          equivalent
 m43    ``osd_table``   datapath  not       ``commit_faults 1``   killed
 m44    ``osd_table``   datapath  const     ``commit_faults 1``   killed
 m45    ``osd_table``   control   not       ``commit_faults 1``   killed
 m46    ``osd_table``   datapath  const     ``commit_faults 1``   killed
-=====  ==============  ========  ========  ====================  ========
+=====  ==============  ========  ========  ====================  ==========
 
 Every test is a line of the small build, and the ``commit_faults`` line
 starts from random two-state values. Four rows (m31, m35, m37 and m40) were
 killed by a bound checker and the other nine by a testbench error.
 
-The three survivors change a value set in reset. m36 sets the tag registers
-of both job buffers to all ones in reset. m41 and m42 set ``local_valid_reg``
-and ``place_valid_reg`` of ``chv_osd_select`` to 1 instead of 0 in reset, at
-the take and at a core abort. Each of the three also passed all 32 ``osd``
-lines of the small build in the test list. Their proofs are listed in
-``dv/mutants/proofs/steps.tsv``, a ``chv_osd_top`` miter with its memories
-cut for m36 and a ``chv_osd_select`` miter for m41 and m42. All three reached
-the 1,200 s limit of SymbiYosys while the model was still being prepared,
-before ``abc`` ran. The rows are therefore open. They are listed in
-``dv/tests/known_issues.txt``, so ``make mutants`` reports them as ``KNOWN``.
+Three rows survive every test, and each changes a value set in reset. m36
+sets the tag registers of both job buffers to all ones in reset. m41 and m42
+set ``local_valid_reg`` and ``place_valid_reg`` of ``chv_osd_select`` to 1
+instead of 0 in reset, at the take and at a core abort. Each passed all 32
+``osd`` lines of the small build. A miter of ``chv_osd_top`` (m36) or of
+``chv_osd_select`` (m41, m42) reached the 1,200 s limit of SymbiYosys while
+its model was still being prepared, so each row is proved equivalent on its
+faulty copy alone, by the checkers of ``dv/mutants/proofs/steps.tsv``:
+
+* m41. Every read of ``local_valid_reg`` is gated by ``in_prefix``, and the
+  state is never ``SEL_PREFIX`` in the cycle after a reset, take or abort.
+  The next cycle writes the register from ``group_valid_reg``.
+* m42. ``place_valid_reg`` is read by the list writes under ``in_pass`` and
+  by ``build_start_reg``, which is read only in ``SEL_PASS`` (``pass_done``
+  and ``build_start``). The state is not ``SEL_PASS`` in the two cycles after
+  a reset, take or abort.
+* m36. The tag is read only through ``job_tag``, by the header load of
+  ``chv_osd_out`` (``header_load``). The top-level check shows that a header
+  is loaded only when a first beat has written the head buffer since the
+  reset. It runs with ``chv_osd_elim``, ``chv_osd_cs``, ``chv_osd_table`` and
+  ``chv_osd_regs`` removed and their outputs free, under the assumption that
+  a done pulse of the elimination or the search answers a start of its own
+  that no abort has cancelled. Two further steps prove that assumption on
+  ``chv_osd_elim`` and ``chv_osd_cs`` alone. Helper assertions on the job
+  buffers, the select and result states and the output queue make the check
+  inductive.
+
+In m41 and m42 the reset value is harmless only because the select state
+masks it. Both registers are cleared at reset, take and abort like the other
+valid flags of the unit, so the rows call for no change of the RTL.
 No post-processor row is waived.
 
 Not covered

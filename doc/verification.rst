@@ -1402,6 +1402,23 @@ A row of a ``chv_osd_*`` file is compared in the build ``osd_small``, which
 where the unit holds no RAM wrapper, because ``read_slang`` gives the
 function ``sat_add`` of ``chv_osd_select`` two drivers in the same way.
 
+A row whose miter does not finish in time is instead checked on the faulty
+copy alone (``--observe``). The step names a checker in
+``dv/mutants/proofs/`` that is placed beside the faulty unit. The unit's
+inputs are free, the first cycle is a reset, registers without a reset start
+at any value and the read data of cut memories is free in every cycle. The
+checker asserts that the value set by the faulty line is never read. Which
+signals read the faulty register is stated in the row's status and was
+established by reading the RTL, so the proof covers the row only together
+with that statement. ``--expose`` turns internal wires of the unit into
+outputs for the checker. ``--free-unit`` removes a unit and leaves its
+outputs free, which only adds behaviour. The checker may then assume of those
+outputs only what another step of the same row asserts of that unit alone,
+with the same monitor. ``--fold-selects`` runs ``peepopt`` before
+out-of-range selects are mapped, because a part select indexed by a product
+(``offset_reg`` and ``job_hist`` in ``chv_osd_select``) otherwise becomes a
+shift by a 32-bit amount, which maps to about 800,000 multiplexers.
+
 Every proof below ends in ``abc scorr``, whose one-step induction matches
 every register of the faultless unit with its twin, after which ``pdr``
 closes at frame 1. The times are those of the run on commit ``cb851d5``,
@@ -1438,6 +1455,32 @@ inverting the snapshot write data in the faulty copy, which failed on the
 cut write data, and a consumer copy of ``chv_bt`` whose ``sum_exact`` may
 differ at all times, which failed.
 
+The checks of a faulty copy alone also end in ``abc pdr``. Their times are
+those of ``make mutants`` on commit ``f87f94f`` (``MUTANT_JOBS=2``), with the
+reading of the unit by ``miter.py`` included.
+
+=====  ======================================================================
+Row    Check
+=====  ======================================================================
+m41    ``chv_osd_select``, ``in_prefix`` is low in the cycle after a reset,
+       take or abort, passed in about 30 s
+m42    ``chv_osd_select``, the state is not ``SEL_PASS`` in the two cycles
+       after a reset, take or abort, passed in about 30 s
+m36    ``chv_osd_elim`` and ``chv_osd_cs``, each done pulse answers a start
+       that no earlier pulse or abort has answered, passed in 81 s and 3 s.
+       ``chv_osd_top`` with both of them, ``chv_osd_table`` and
+       ``chv_osd_regs`` removed, a header is loaded only for a head buffer
+       written by a first beat since the reset, under the done pulses of the
+       two steps before and with 21 helper assertions, passed in 94 s
+=====  ======================================================================
+
+Each check was also run with its assertion replaced by one that must fail:
+``in_prefix`` never high, the state never ``SEL_PASS``, ``elim_done`` and
+``cs_done`` never high, and no header loaded in ``OUT_HEAD0``. Each of them
+failed, so the states that the checks rule out after a reset, take or abort
+are reached elsewhere, and the assumptions of the ``chv_osd_top`` step leave
+its results reachable.
+
 Results
 ~~~~~~~
 
@@ -1446,8 +1489,8 @@ proved 5 equivalent and listed the 2 waived rows, with no row open. It took
 468 s. Every test named in the table passed on the unchanged copy.
 
 The post-processor rows m31 to m46 were run on their own, and their results
-are given in the post-processor verification plan. Three of them (m36, m41
-and m42) are open and listed as known issues.
+are given in the post-processor verification plan. Thirteen are killed and
+three (m36, m41 and m42) are proved equivalent.
 
 The timing changes rewrote the lines of m04 and m05 in ``chv_cnu.v``. m04
 now widens the check-state read enable of the issue stage
