@@ -1,4 +1,6 @@
-  // build starts not yet answered by a done pulse, cleared by an abort without a start
+  // build starts not yet answered by a done pulse, cleared by an abort
+  // A start in the cycle of an abort keeps its credit, because the unit ignores an abort while
+  // it clears the check-to-row map.
   logic [1:0] credit = 2'd0;
 
   always_ff @(posedge clk) begin
