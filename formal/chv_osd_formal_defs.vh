@@ -33,14 +33,24 @@
 `undef CHV_OSD_HIST_W
 
 `define CHV_OSD_N_MAX 128
+`ifdef CHV_OSD_FORMAL_FEW_CHECKS
+`define CHV_OSD_M_MAX 32
+`define CHV_OSD_CHK_W 5
+`define CHV_OSD_M_W 6
+`define CHV_OSD_MAP_WORDS 4
+`define CHV_OSD_MAP_WORD_W 2
+`else
 `define CHV_OSD_M_MAX 128
+`define CHV_OSD_CHK_W 7
+`define CHV_OSD_M_W 8
+`define CHV_OSD_MAP_WORDS 16
+`define CHV_OSD_MAP_WORD_W 4
+`endif
 `define CHV_OSD_E_MAX 64
 `define CHV_OSD_C_MAX 4
 `define CHV_OSD_R_MAX 16
 `define CHV_OSD_VAR_W 7
 `define CHV_OSD_N_W 8
-`define CHV_OSD_CHK_W 7
-`define CHV_OSD_M_W 8
 `define CHV_OSD_E_W 7
 `define CHV_OSD_COL_W 2
 `define CHV_OSD_C_W 3
@@ -52,8 +62,6 @@
 `define CHV_OSD_PTR_BANK_W 4
 `define CHV_OSD_CHK_WORDS 16
 `define CHV_OSD_CHK_WORD_W 4
-`define CHV_OSD_MAP_WORDS 16
-`define CHV_OSD_MAP_WORD_W 4
 `define CHV_OSD_SOFT_WORDS 16
 `define CHV_OSD_SOFT_WORD_W 4
 `define CHV_OSD_HARD_WORDS 2
