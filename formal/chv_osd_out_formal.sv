@@ -253,25 +253,36 @@ module chv_osd_out_formal (
   logic [COUNT_W-1:0] final_count;
   logic [COUNT_W-1:0] result_count;
   logic [COUNT_W-1:0] abort_count;
+  logic [COUNT_W-1:0] job_count;
   logic               aborted;
   logic               stalled;
+
+  wire                result_step = (loaded || header_load) && !stall && in_job;
+  wire                abort_step = aborted && !stall && in_job;
+  wire [COUNT_W-1:0]  result_now = result_count + {7'd0, result_step};
+  wire [COUNT_W-1:0]  abort_now = abort_count + {7'd0, abort_step};
+  wire [COUNT_W-1:0]  job_now = job_count + {7'd0, !stall && in_job};
 
   always_ff @(posedge clk) begin
     if (!rst_n || job_take) begin
       final_count  <= '0;
       result_count <= '0;
       abort_count  <= '0;
+      job_count    <= '0;
       aborted      <= core_abort && rst_n;
       stalled      <= 1'b0;
     end else begin
       if (phase == PH_OUT && !loaded && !header_load) begin
         final_count <= final_count + 1'b1;
       end
-      if ((loaded || header_load) && !stall && in_job) begin
-        result_count <= result_count + 1'b1;
+      if (result_step && result_count != '1) begin
+        result_count <= result_now;
       end
-      if ((aborted || core_abort) && !stall && in_job) begin
-        abort_count <= abort_count + 1'b1;
+      if (abort_step && abort_count != '1) begin
+        abort_count <= abort_now;
+      end
+      if (in_job && !stall && job_count != '1) begin
+        job_count <= job_now;
       end
       if (core_abort) begin
         aborted <= 1'b1;
@@ -391,12 +402,16 @@ module chv_osd_out_formal (
 
   abort_counted_with_result :
   assert property (@(posedge clk) !checking || !in_job || !aborted || (in_result &&
-      abort_count == result_count && status == `CHV_OSD_ST_ABORTED &&
+      abort_count <= result_count && result_count <= abort_count + 8'd1 && status == `CHV_OSD_ST_ABORTED &&
       expected_status == `CHV_OSD_ST_ABORTED));
 
   counters_idle :
   assert property (@(posedge clk) !checking || !in_job || ((aborted || abort_count == '0) &&
       (loaded || result_count == '0)));
+
+  rejected_counted_with_result :
+  assert property (@(posedge clk) !checking || !in_job || !held_rejected ||
+      job_count == result_count);
 
   result_paced :
   assert property (@(posedge clk) !checking || !in_result || result_count <= beat + 8'd1);
@@ -437,18 +452,19 @@ module chv_osd_out_formal (
   // phase bounds
 
   failure_header_next :
-  assert property (@(posedge clk) !checking || final_path || final_count <= 8'd1);
+  assert property (@(posedge clk) !checking || final_path || final_count == '0);
 
   result_bound :
   assert property (@(posedge clk) !checking || !in_job ||
-      result_count <= COUNT_W'(code_words) + 8'd6);
+      result_now <= COUNT_W'(code_words) + COUNT_W'(`CHV_OSD_BOUND_RESULT));
 
   rejected_bound :
   assert property (@(posedge clk) !checking || !in_job || !held_rejected ||
-      result_count <= COUNT_W'(`CHV_OSD_BOUND_REJECTED));
+      job_now <= COUNT_W'(`CHV_OSD_BOUND_REJECTED));
 
   abort_bound :
-  assert property (@(posedge clk) !checking || !in_job || abort_count <= 8'd17);
+  assert property (@(posedge clk) !checking || !in_job ||
+      abort_now <= COUNT_W'(`CHV_OSD_BOUND_ABORT));
 
   // reachability
   success_done_cover :
