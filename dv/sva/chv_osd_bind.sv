@@ -144,7 +144,17 @@ bind chv_osd_top chv_osd_top_sva u_top_sva (
     .final_rotate  (final_rotate),
     .list_count    (list_count),
     .cols_used     (cols_used),
-    .rows_used     (rows_used)
+    .rows_used     (rows_used),
+    .reject_start  (reject_start),
+    .core_abort    (core_abort),
+    .elim_outcome  (elim_outcome),
+    .cs_done       (cs_done),
+    .cand_count    (cand_count),
+    .sel_ptr_rd_en (sel_ptr_rd_en),
+    .elim_ptr_rd_en(elim_ptr_rd_en),
+    .out_ptr_rd_en (out_ptr_rd_en),
+    .ptr_rd_start  (ptr_rd_start),
+    .ptr_rd_end    (ptr_rd_end)
 );
 
 bind chv_osd_elim chv_osd_elim_sva u_elim_sva (.*);

@@ -26,6 +26,9 @@ module chv_osd_elim_sva (
     input wire                      elim_chk_rd_en,
     input wire                      cs_rotate,
     input wire                      final_rotate,
+    input wire [              15:0] ptr_rd_start,
+    input wire [              15:0] ptr_rd_end,
+    input wire                      overflow,
     input wire [               3:0] state_reg
 );
 
@@ -104,6 +107,61 @@ module chv_osd_elim_sva (
   rotation_only_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
       cs_rotate || final_rotate |-> state_reg == ELIM_IDLE);
+
+  // build and elimination bound, from the cycle after build_start through elim_done
+  localparam [3:0] ELIM_COVER = 4'd4;
+
+  wire [15:0] ptr_weight = ptr_rd_end - ptr_rd_start;
+  wire [15:0] ptr_words = (ptr_weight == 16'd0) ? 16'd0 :
+      ((ptr_rd_end - 16'd1) >> 2) - (ptr_rd_start >> 2) + 16'd1;
+
+  logic ptr_arrival;
+  logic bounded;
+  logic [3:0] state_before;
+  int build_cycles;
+  int build_budget;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ptr_arrival <= 1'b0;
+      bounded <= 1'b0;
+      state_before <= state_reg;
+    end else begin
+      ptr_arrival <= elim_ptr_rd_en;
+      state_before <= state_reg;
+      if (build_start) begin
+        bounded <= 1'b1;
+        build_cycles <= 0;
+        build_budget <= `CHV_OSD_BOUND_BUILD;
+      end else if (elim_done || core_abort) begin
+        bounded <= 1'b0;
+      end else if (bounded) begin
+        build_cycles <= build_cycles + 1;
+        if (ptr_arrival) begin
+          build_budget <= build_budget + 2 * int'(ptr_weight) + int'(ptr_words) + 2;
+        end
+        if (overflow) begin
+          build_budget <= build_budget + `CHV_OSD_COL_WEIGHT_MAX;
+        end
+        if (state_before == ELIM_COVER && state_reg != ELIM_COVER && state_reg != ELIM_IDLE) begin
+          build_budget <= build_budget + 2 * int'(cols_used) + `CHV_OSD_BOUND_ELIM;
+        end
+      end
+    end
+  end
+
+  build_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) build_start |-> state_reg == ELIM_IDLE && !bounded);
+
+  build_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bounded && elim_done |-> build_cycles + 1 <= build_budget);
+
+  // the elimination term is added only when the elimination starts, so its largest value is
+  // allowed ahead, which still catches a hang before elim_done
+  build_in_progress :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bounded |-> build_cycles + 1 <= build_budget + 2 * C_MAX + `CHV_OSD_BOUND_ELIM);
 
   no_done_on_abort :
   assert property (@(posedge clk) disable iff (!rst_n) core_abort |=> !elim_done);

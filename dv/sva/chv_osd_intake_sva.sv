@@ -143,6 +143,69 @@ module chv_osd_intake_sva (
       s_hs && s_axis_tlast, 2
   ));
 
+  // arrival order, oldest first
+  typedef struct packed {
+    logic                      buffer;
+    logic                      complete;
+    logic [`CHV_OSD_TAG_W-1:0] tag;
+  } arrival_t;
+
+  arrival_t oldest;
+  arrival_t newer;
+  arrival_t oldest_next;
+  arrival_t newer_next;
+  logic [1:0] arrivals;
+  logic [1:0] arrivals_next;
+
+  always_comb begin
+    oldest_next = oldest;
+    newer_next = newer;
+    arrivals_next = arrivals;
+    if (s_hs && s_axis_tlast && !first_beat) begin
+      if (arrivals == 2'd2) begin
+        newer_next.complete = 1'b1;
+      end else begin
+        oldest_next.complete = 1'b1;
+      end
+    end
+    if (result_done && arrivals_next != 2'd0) begin
+      oldest_next = newer_next;
+      arrivals_next = arrivals_next - 2'd1;
+    end
+    if (first_beat) begin
+      if (arrivals_next == 2'd0) begin
+        oldest_next = '{fill_reg, s_axis_tlast, s_axis_tuser};
+      end else begin
+        newer_next = '{fill_reg, s_axis_tlast, s_axis_tuser};
+      end
+      arrivals_next = arrivals_next + 2'd1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      arrivals <= 2'd0;
+    end else begin
+      arrivals <= arrivals_next;
+      oldest   <= oldest_next;
+      newer    <= newer_next;
+    end
+  end
+
+  wire any_arrival = (arrivals != 2'd0);
+
+  jobs_in_arrival_order :
+  assert property (settled |-> int'(arrivals) == $countones(used_reg));
+
+  packet_to_free_buffer :
+  assert property (first_beat |-> !used_reg[fill_reg]);
+
+  oldest_at_head :
+  assert property (settled && any_arrival |-> job_buffer == oldest.buffer && job_tag == oldest.tag);
+
+  oldest_ready_when_complete :
+  assert property (settled && any_arrival |-> job_ready == oldest.complete);
+
   // hard-decision readers
   one_hard_reader :
   assert property (!(sel_hard_rd_en && out_hard_rd_en));

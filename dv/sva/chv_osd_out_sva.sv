@@ -13,6 +13,11 @@ module chv_osd_out_sva (
     input wire                         job_take,
     input wire                         reject_start,
     input wire                         core_abort,
+    input wire                         cs_done,
+    input wire                         elim_done,
+    input wire [   `CHV_OSD_TAG_W-1:0] job_tag,
+    input wire [                 15:0] ptr_rd_start,
+    input wire [                 15:0] ptr_rd_end,
     input wire [     `CHV_OSD_N_W-1:0] code_n,
     input wire                         header_load,
     input wire                         result_done,
@@ -149,6 +154,99 @@ module chv_osd_out_sva (
 
   reject_header :
   assert property (settled && reject_start && !core_abort |=> result_status == `CHV_OSD_ST_REJECTED);
+
+  // the residual walk reads every hard-decision word, so the bitmap clear started at the take
+  // is over before the elimination can end
+  clear_over_at_elim_done :
+  assert property (elim_done |-> clr_state_reg == 1'b0);
+
+  code_held_during_job :
+  assert property (settled && owned && !job_take |-> $stable(code_n));
+
+  // tag of the job taken
+  logic [`CHV_OSD_TAG_W-1:0] taken_tag;
+
+  always_ff @(posedge clk) begin
+    if (job_take) begin
+      taken_tag <= job_tag;
+    end
+  end
+
+  tag_of_taken_job :
+  assert property (settled && m_axis_tvalid |-> m_axis_tuser == taken_tag);
+
+  // phase bounds, each cycle with a beat held back left out
+  wire stall = m_axis_tvalid && !m_axis_tready;
+  wire [15:0] ptr_weight = ptr_rd_end - ptr_rd_start;
+  wire [15:0] ptr_words = (ptr_weight == 16'd0) ? 16'd0 :
+      ((ptr_rd_end - 16'd1) >> 2) - (ptr_rd_start >> 2) + 16'd1;
+
+  logic ptr_arrival;
+  logic final_run;
+  int final_cycles;
+  int final_budget;
+  int result_cycles;
+  int abort_cycles;
+  int reject_cycles;
+  logic aborted;
+  logic rejected;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ptr_arrival <= 1'b0;
+      final_run   <= 1'b0;
+      aborted     <= 1'b0;
+      rejected    <= 1'b0;
+    end else begin
+      ptr_arrival <= out_ptr_rd_en;
+      if (cs_done) begin
+        final_run    <= 1'b1;
+        final_cycles <= 0;
+        final_budget <= C_MAX + 16;
+      end else if (header_load || core_abort) begin
+        final_run <= 1'b0;
+      end else if (final_run) begin
+        final_cycles <= final_cycles + 1;
+        if (ptr_arrival) begin
+          final_budget <= final_budget + int'(ptr_words) + 2;
+        end
+      end
+      if (header_load) begin
+        result_cycles <= 1;
+      end else if (!stall) begin
+        result_cycles <= result_cycles + 1;
+      end
+      if (core_abort) begin
+        aborted <= 1'b1;
+        abort_cycles <= 0;
+      end else if (!stall) begin
+        abort_cycles <= abort_cycles + 1;
+      end
+      if (reject_start) begin
+        rejected <= 1'b1;
+        reject_cycles <= 0;
+      end else if (!stall) begin
+        reject_cycles <= reject_cycles + 1;
+      end
+      if (result_done || job_take) begin
+        aborted  <= core_abort;
+        rejected <= reject_start;
+      end
+    end
+  end
+
+  final_check_bound :
+  assert property (final_run && header_load && !core_abort |->
+      final_cycles <= final_budget + (ptr_arrival ? int'(ptr_words) + 2 : 0));
+
+  result_bound :
+  assert property (result_busy |-> result_cycles + 1 <= int'(words) + `CHV_OSD_BOUND_RESULT);
+
+  abort_bound :
+  assert property (result_busy && aborted |-> abort_cycles + 1 <= `CHV_OSD_BOUND_ABORT);
+
+  rejected_bound :
+  assert property (result_busy && rejected |-> reject_cycles + 1 <= `CHV_OSD_BOUND_REJECTED);
 
   // x pass, column fifo and output buffer
   rotations_bounded :

@@ -104,6 +104,12 @@ module chv_osd_select_sva (
   list_within_limit :
   assert property (build_start |-> int'(list_count) <= int'(job_col_limit) && int'(list_count) <= C_MAX);
 
+  build_not_on_abort :
+  assert property (build_start |-> !core_abort);
+
+  list_held_until_result :
+  assert property (owned && built && !job_take |-> $stable(list_count));
+
   list_within_eligible :
   assert property (build_start |-> int'(list_count) <= int'(eligible_count));
 

@@ -65,7 +65,17 @@ module chv_osd_top_sva (
     input wire                            final_rotate,
     input wire [        `CHV_OSD_C_W-1:0] list_count,
     input wire [        `CHV_OSD_C_W-1:0] cols_used,
-    input wire [        `CHV_OSD_R_W-1:0] rows_used
+    input wire [        `CHV_OSD_R_W-1:0] rows_used,
+    input wire                            reject_start,
+    input wire                            core_abort,
+    input wire [                     1:0] elim_outcome,
+    input wire                            cs_done,
+    input wire [     `CHV_OSD_CAND_W-1:0] cand_count,
+    input wire                            sel_ptr_rd_en,
+    input wire                            elim_ptr_rd_en,
+    input wire                            out_ptr_rd_en,
+    input wire [                    15:0] ptr_rd_start,
+    input wire [                    15:0] ptr_rd_end
 );
 
   // look-back checks start two edges after reset, the checker has no reset
@@ -272,6 +282,103 @@ module chv_osd_top_sva (
 
   columns_within_list :
   assert property (@(posedge clk) disable iff (!rst_n) elim_done |-> cols_used <= list_count);
+
+  // results in arrival order, tags of the packets in the block
+  logic [`CHV_OSD_TAG_W-1:0] arrival_tag[2];
+  logic [1:0] arrivals;
+
+  wire s_first = s_axis_tvalid && s_axis_tready && !s_in_packet;
+  wire m_done = m_axis_tvalid && m_axis_tready && m_axis_tlast;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      arrivals <= 2'd0;
+    end else begin
+      arrivals <= arrivals + {1'b0, s_first} - {1'b0, m_done};
+      if (m_done) begin
+        arrival_tag[0] <= arrival_tag[1];
+      end
+      if (s_first) begin
+        arrival_tag[(arrivals == 2'd2 || (arrivals == 2'd1 && !m_done)) ? 1 : 0] <= s_axis_tuser;
+      end
+    end
+  end
+
+  at_most_two_jobs :
+  assert property (@(posedge clk) disable iff (!rst_n) arrivals <= 2'd2);
+
+  result_of_a_packet :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid |-> arrivals != 2'd0);
+
+  results_in_arrival_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && m_beat == 16'd0 |-> m_axis_tuser == arrival_tag[0]);
+
+  // cycle bound of every job, the terms its outcome reaches
+  localparam C_MAX = `CHV_OSD_C_MAX;
+
+  wire [15:0] ptr_weight = ptr_rd_end - ptr_rd_start;
+  wire [15:0] ptr_words = (ptr_weight == 16'd0) ? 16'd0 :
+      ((ptr_rd_end - 16'd1) >> 2) - (ptr_rd_start >> 2) + 16'd1;
+  wire [31:0] hard_words = (32'(code_n) + 32'd63) >> 6;
+  wire [31:0] soft_words = (32'(code_n) + 32'd7) >> 3;
+  wire stall = m_axis_tvalid && !m_axis_tready;
+
+  logic [2:0] ptr_owner;
+  logic job_aborted;
+  int job_cycles;
+  int job_budget;
+  int take_cycle;
+  int cycle;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ptr_owner <= 3'b000;
+      cycle <= 0;
+    end else begin
+      cycle <= cycle + 1;
+      ptr_owner <= {out_ptr_rd_en, elim_ptr_rd_en, sel_ptr_rd_en};
+      if (job_take) begin
+        take_cycle <= cycle;
+        job_aborted <= 1'b0;
+        job_cycles <= 0;
+        job_budget <= reject_start ? `CHV_OSD_BOUND_REJECTED : `CHV_OSD_BOUND_START +
+            int'(hard_words) + `CHV_OSD_BOUND_RESIDUAL + int'(soft_words) + `CHV_OSD_BOUND_SELECT +
+            `CHV_OSD_BOUND_BUILD + int'(hard_words) + `CHV_OSD_BOUND_RESULT;
+      end else begin
+        if (!stall) begin
+          job_cycles <= job_cycles + 1;
+        end
+      end
+      if (!job_take && !job_aborted) begin
+        if (ptr_owner[0]) begin
+          job_budget <= job_budget + int'(ptr_words) + 1;
+        end
+        if (ptr_owner[1]) begin
+          job_budget <= job_budget + 2 * int'(ptr_weight) + int'(ptr_words) + 2;
+        end
+        if (ptr_owner[2]) begin
+          job_budget <= job_budget + int'(ptr_words) + 2;
+        end
+        if (elim_done) begin
+          job_budget <= job_budget + (cols_used < list_count ? `CHV_OSD_COL_WEIGHT_MAX : 0) +
+              (elim_outcome != `CHV_OSD_ELIM_UNCOVERED ? 2 * int'(cols_used) + `CHV_OSD_BOUND_ELIM : 0);
+        end
+        if (cs_done) begin
+          job_budget <= job_budget + C_MAX + int'(cand_count) + `CHV_OSD_BOUND_CANDIDATES + C_MAX +
+              `CHV_OSD_BOUND_FINAL;
+        end
+      end
+      if (core_abort) begin
+        job_aborted <= 1'b1;
+        job_budget <= cycle - (job_take ? cycle : take_cycle) + `CHV_OSD_BOUND_ABORT;
+      end
+    end
+  end
+
+  job_within_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_done |-> job_cycles + 1 <= job_budget);
 
   backpressure_cover :
   cover property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && !m_axis_tready);
