@@ -243,10 +243,10 @@ module chv_osd_out_sva (
   assert property (result_busy |-> result_cycles + 1 <= int'(words) + `CHV_OSD_BOUND_RESULT);
 
   abort_bound :
-  assert property (result_busy && aborted |-> abort_cycles + 1 <= `CHV_OSD_BOUND_ABORT);
+  assert property (settled && owned && aborted |-> abort_cycles + 1 <= `CHV_OSD_BOUND_ABORT);
 
   rejected_bound :
-  assert property (result_busy && rejected |-> reject_cycles + 1 <= `CHV_OSD_BOUND_REJECTED);
+  assert property (settled && owned && rejected |-> reject_cycles + 1 <= `CHV_OSD_BOUND_REJECTED);
 
   // x pass, column fifo and output buffer
   rotations_bounded :
