@@ -16,6 +16,7 @@ cover: depth 24
 cover: vcd off
 deepcover: mode cover
 deepcover: depth 64
+deepcover: vcd off
 timeout 240
 
 [engines]
