@@ -153,6 +153,9 @@ module chv_osd_elim_sva (
   build_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) build_start |-> state_reg == ELIM_IDLE && !bounded);
 
+  done_after_build :
+  assert property (@(posedge clk) disable iff (!rst_n) elim_done |-> bounded);
+
   build_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
       bounded && elim_done |-> build_cycles + 1 <= build_budget);
