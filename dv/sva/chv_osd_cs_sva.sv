@@ -97,6 +97,27 @@ module chv_osd_cs_sva (
   best_candidate_issued :
   assert property (@(posedge clk) disable iff (!rst_n) cs_done |-> best_candidate < cand_count);
 
+  // candidates term of the cycle bound, from the cycle after elim_done through cs_done
+  int unsigned search_cycles;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || elim_done) begin
+      search_cycles <= 0;
+    end else if (running) begin
+      search_cycles <= search_cycles + 1;
+    end
+  end
+
+  candidates_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cs_done |-> search_cycles + 1 <= C_MAX + count + `CHV_OSD_BOUND_CANDIDATES);
+
+  // K is known only at the end, so its largest value is allowed ahead to catch a hang
+  candidates_in_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) running |->
+      search_cycles + 1 <= C_MAX + 1 + LAMBDA_MAX + LAMBDA_MAX * (LAMBDA_MAX - 1) / 2 +
+      `CHV_OSD_BOUND_CANDIDATES);
+
   // costs
   cost_within_limit :
   assert property (@(posedge clk) disable iff (!rst_n) tree_valid |-> cost <= COST_MAX);
