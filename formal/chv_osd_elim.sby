@@ -13,18 +13,16 @@ bmc: mode bmc
 bmc: depth 16
 cover: mode cover
 cover: depth 24
-cover: vcd off
 deepcover: mode cover
 deepcover: depth 64
-deepcover: vcd off
 timeout 240
 
 [engines]
 prove: smtbmc yices
 pdr: abc pdr
 bmc: abc bmc3
-cover: smtbmc bitwuzla
-deepcover: smtbmc bitwuzla
+cover: smtbmc --nomem yices
+deepcover: smtbmc --nomem yices
 
 [script]
 prove: read_slang --single-unit -D CHV_OSD_FORMAL_FEW_CHECKS -I . chv_osd_formal_defs.vh chv_ram_1p.v chv_osd_elim.v chv_osd_elim_formal.sv --top chv_osd_elim_formal
