@@ -3,7 +3,6 @@ prove
 pdr
 bmc
 cover
-deepcover
 
 [options]
 prove: mode prove
@@ -12,9 +11,7 @@ pdr: mode prove
 bmc: mode bmc
 bmc: depth 16
 cover: mode cover
-cover: depth 24
-deepcover: mode cover
-deepcover: depth 64
+cover: depth 52
 timeout 240
 
 [engines]
@@ -22,14 +19,12 @@ prove: smtbmc yices
 pdr: abc pdr
 bmc: abc bmc3
 cover: smtbmc --nomem yices
-deepcover: smtbmc --nomem yices
 
 [script]
 prove: read_slang --single-unit -D CHV_OSD_FORMAL_FEW_CHECKS -I . chv_osd_formal_defs.vh chv_ram_1p.v chv_osd_elim.v chv_osd_elim_formal.sv --top chv_osd_elim_formal
 bmc: read_slang --single-unit -D CHV_OSD_FORMAL_FEW_CHECKS -I . chv_osd_formal_defs.vh chv_ram_1p.v chv_osd_elim.v chv_osd_elim_formal.sv --top chv_osd_elim_formal
 pdr: read_slang --single-unit -D CHV_OSD_FORMAL_FEW_CHECKS -D CHV_OSD_FORMAL_STATE_ONLY -I . chv_osd_formal_defs.vh chv_ram_1p.v chv_osd_elim.v chv_osd_elim_formal.sv --top chv_osd_elim_formal
 cover: read_slang --single-unit -D CHV_OSD_FORMAL_FEW_CHECKS -D CHV_OSD_FORMAL_STATE_ONLY -I . chv_osd_formal_defs.vh chv_ram_1p.v chv_osd_elim.v chv_osd_elim_formal.sv --top chv_osd_elim_formal
-deepcover: read_slang --single-unit -D CHV_OSD_FORMAL_FEW_CHECKS -D CHV_OSD_FORMAL_STATE_ONLY -D CHV_OSD_FORMAL_DEEP_COVER -I . chv_osd_formal_defs.vh chv_ram_1p.v chv_osd_elim.v chv_osd_elim_formal.sv --top chv_osd_elim_formal
 prep -top chv_osd_elim_formal
 
 [files]

@@ -298,11 +298,9 @@ module chv_osd_elim_formal (
   cover property (@(posedge clk) checking && elim_done && cols_used != '0 &&
       elim_outcome == `CHV_OSD_ELIM_UNSOLVABLE);
 
-`ifdef CHV_OSD_FORMAL_DEEP_COVER
   overflow_done_cover :
   cover property (@(posedge clk) checking && elim_done && rows_used == `CHV_OSD_R_MAX &&
       cols_used < held_count);
-`endif
 
 endmodule
 
