@@ -299,24 +299,26 @@ No post-processor row is waived.
 Formal proofs
 -------------
 
-``make formal`` proves three units with SymbiYosys at reduced limits (``N_MAX``
+``make formal`` proves four units with SymbiYosys at reduced limits (``N_MAX``
 and ``M_MAX`` 128, ``C_MAX`` 4, ``R_MAX`` 16). The intake proof shows that
 jobs reach the head of the two job buffers in arrival order, once each, and
 that no packet is written over a job still in the block. The result proof
 shows that every take ends in one header and one last beat, with the taken
 job's tag on every beat, the status of the job flow and the specified length,
-and that the result, a rejected job and an aborted job end within their terms
-of the cycle bound. The elimination proof shows that the build and the
-elimination end within their two terms. The final check, start, residual,
-selection and candidates terms are not proved. The assumptions, sizes,
-engines, planted faults and run times are listed in the formal proofs
-README, section "Post-processor".
+and that the final check, the result, a rejected job and an aborted job end
+within their terms of the cycle bound. The elimination proof shows the same
+for the build and the elimination, and the candidates proof for the
+candidates, with the order and the candidate count. The start, residual and
+selection terms are not proved. The assumptions, sizes, engines, planted
+faults and run times are listed in the formal proofs README, section
+"Post-processor".
 
 The same properties run as concurrent assertions in the bound checkers during
 every ``osd`` test: arrival order at the intake (``oldest_at_head``) and at
 the ports (``results_in_arrival_order``), the result, rejected and abort
 terms and the final check term (``chv_osd_out_sva``), the build and
-elimination terms (``build_bound``, ``build_in_progress``) and the bound of
+elimination terms (``build_bound``, ``build_in_progress``), the candidates
+term (``candidates_bound``, ``candidates_in_progress``) and the bound of
 every whole job (``job_within_bound``), which adds up the terms from the
 pointer reads, the outcome and ``cand_count``.
 
