@@ -44,7 +44,8 @@ elab-%: rtl/chv_%.f
 	$(call ELAB_CMD,$<,$(TOP))
 
 # the post-processor has a top level, constraints and path groups of its own
-$(addprefix lint-,$(OSD_BUILDS)) $(addprefix elab-,$(OSD_BUILDS)) $(addprefix synth-,$(OSD_BUILDS)): TOP = chv_osd_top
+osd_targets = $(foreach step,$(1),$(addprefix $(step)-,$(OSD_BUILDS)))
+$(call osd_targets,lint elab synth pnr layout eqcheck): TOP = chv_osd_top
 $(addprefix synth-,$(OSD_BUILDS)): SYNTH_SDC = syn/chv_osd_top.sdc
 $(addprefix synth-,$(OSD_BUILDS)): SYNTH_PATHS = syn/osd_timing_paths.tcl
 $(addprefix lint-tb-,$(OSD_BUILDS)): TB_BENCHES = dv/osd/tb_osd_top.f:tb_osd_top

@@ -16,3 +16,10 @@ set_output_delay -clock clk -min $io_min_delay [all_outputs]
 
 set_driving_cell -lib_cell sg13g2_buf_2 $data_inputs
 set_load 0.02 [all_outputs]
+
+# rst_n is one unbuffered net to every register until placement repair
+# buffers it, so layout leaves it untimed up to the clock tree step, where
+# reset_timing.tcl drops the exception again
+if {[info exists ::env(CHV_LAYOUT)]} {
+  set_false_path -from [get_ports rst_n]
+}

@@ -16,6 +16,12 @@ export VERILOG_INCLUDE_DIRS = $(addprefix $(CHV_ROOT)/,$(subst +, ,$(patsubst +i
 export VERILOG_DEFINES = -D CHV_SRAM_MACROS $(addprefix -D ,$(patsubst +define+%,%,$(filter +define+%,$(CHV_WORDS))))
 export SDC_FILE = $(CHV_ROOT)/syn/chv_top.sdc
 
+# the post-processor has a top level and constraints of its own
+ifneq ($(filter osd_%,$(CHV_BUILD)),)
+export DESIGN_NAME = chv_osd_top
+export SDC_FILE = $(CHV_ROOT)/syn/chv_osd_top.sdc
+endif
+
 # units stay apart in the builds that are proved unit by unit
 ifneq ($(filter $(CHV_BUILD),$(CHV_UNIT_BUILDS)),)
 export OPENROAD_HIERARCHICAL = 1
