@@ -8,7 +8,7 @@ TEST_ARGS ?=
 
 export SIM SIM_COMPILE SIM_RUN PYTHON
 
-.PHONY: lint elab synth cases test mutants coverage formal pnr eqcheck gatesim gatesim-routed clean
+.PHONY: lint elab synth cases test mutants coverage formal pnr eqcheck gatesim gatesim-routed gatesim-osd gatesim-osd-routed clean
 
 lint: $(addprefix lint-,$(BUILDS) reduced $(OSD_BUILDS)) $(addprefix lint-tb-,$(BUILDS) $(OSD_BUILDS))
 
@@ -48,7 +48,7 @@ osd_targets = $(foreach step,$(1),$(addprefix $(step)-,$(OSD_BUILDS)))
 $(call osd_targets,lint elab synth pnr layout eqcheck): TOP = chv_osd_top
 $(addprefix synth-,$(OSD_BUILDS)): SYNTH_SDC = syn/chv_osd_top.sdc
 $(addprefix synth-,$(OSD_BUILDS)): SYNTH_PATHS = syn/osd_timing_paths.tcl
-$(addprefix lint-tb-,$(OSD_BUILDS)): TB_BENCHES = dv/osd/tb_osd_top.f:tb_osd_top
+$(addprefix lint-tb-,$(OSD_BUILDS)): TB_BENCHES = dv/osd/tb_osd_top.f:tb_osd_top dv/osd/tb_osd_gate.f:tb_osd_top
 
 synth-%: rtl/chv_%.f
 	$(call check_tools,$(SYNTH_TOOLS))
@@ -114,6 +114,25 @@ gatesim-routed:
 	$(call GATE_LIST_CMD,$(call routed_netlist,small),+define+CHV_SMALL,build/gatesim/routed_small.f)
 	$(PYTHON) dv/run_tests.py --netlist build/gatesim/routed_small.f --build small --name '$(GATE_TEST)' \
 	  --out-dir build/gatesim/routed
+
+# the post-processor's small build, tests of OSD_GATE_TEST from the main list that start from unknown values
+OSD_GATE_TEST ?= ^(smoke|abort)$$
+osd_netlist = build/syn/chv_osd_top_osd_small.v
+
+gatesim-osd: synth-osd_small
+	$(call check_tools,$(SIM_TOOLS))
+	@mkdir -p build/gatesim
+	$(call GATE_LIST_CMD,$(osd_netlist),+define+CHV_OSD_SMALL,build/gatesim/synthesized_osd_small.f)
+	$(PYTHON) dv/run_tests.py --netlist build/gatesim/synthesized_osd_small.f --kind osd --build small \
+	  --name '$(OSD_GATE_TEST)' --jobs 2 --out-dir build/gatesim/synthesized_osd
+
+gatesim-osd-routed:
+	$(call check_tools,$(SIM_TOOLS))
+	@test -f $(call routed_netlist,osd_small) || { echo "no routed netlist of build osd_small, run make pnr-osd_small" >&2; exit 1; }
+	@mkdir -p build/gatesim
+	$(call GATE_LIST_CMD,$(call routed_netlist,osd_small),+define+CHV_OSD_SMALL,build/gatesim/routed_osd_small.f)
+	$(PYTHON) dv/run_tests.py --netlist build/gatesim/routed_osd_small.f --kind osd --build small \
+	  --name '$(OSD_GATE_TEST)' --jobs 2 --out-dir build/gatesim/routed_osd
 
 cases:
 	$(PYTHON) dv/py/gen_cases.py

@@ -19,6 +19,7 @@ TOP_FILES = "dv/tb/tb_top.f"
 GATE_FILES = "dv/tb/tb_gate.f"
 TOP_MODULE = "tb_top"
 OSD_FILES = "dv/osd/tb_osd_top.f"
+OSD_GATE_FILES = "dv/osd/tb_osd_gate.f"
 OSD_MODULE = "tb_osd_top"
 STARTS = ("random",)
 
@@ -165,7 +166,10 @@ def prepare_build(key, sim_root, rtl_dir=None, netlist=None):
     rtl_list = f"rtl/{name}.f"
     if rtl_dir and (rtl_dir / f"{name}.f").exists():
         rtl_list = str(moved_rtl_list(name, rtl_dir, work))
-    if netlist:
+    if netlist and kind == "osd":
+        # every checker of the post-processor names signals inside it, so none is bound to a netlist
+        rtl_list, bench_list, top = str(netlist), OSD_GATE_FILES, OSD_MODULE
+    elif netlist:
         # unit checkers look inside the units, so only the port checker is bound to a netlist
         rtl_list, bench_list, top = str(netlist), GATE_FILES, TOP_MODULE
     elif kind == "top":
@@ -272,7 +276,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--rtl-dir", type=Path, help="simulate the RTL in this folder instead of rtl/")
     parser.add_argument("--netlist", type=Path,
-                        help="file list of a gate-level netlist and its cell models, for the top-level tests of one build")
+                        help="file list of a gate-level netlist and its cell models, for the top-level tests "
+                             "of one build (with --kind osd, of the post-processor)")
     parser.add_argument("--out-dir", type=Path, default=ROOT / "build",
                         help="folder for the logs and simulation builds")
     args = parser.parse_args()
@@ -287,8 +292,10 @@ def main():
     for test in tests:
         if args.kind and test.kind != args.kind:
             skipped.append((test, f"kind is not {args.kind}"))
-        elif args.netlist and test.kind != "top":
+        elif args.netlist and test.kind not in ("top", "osd"):
             skipped.append((test, "a netlist runs top-level tests only"))
+        elif args.netlist and test.start:
+            skipped.append((test, "a netlist starts from unknown values only"))
         elif args.build and test.kind != "py" and test.build != args.build:
             skipped.append((test, f"build is not {args.build}"))
         elif args.name and not re.search(args.name, test.name):
