@@ -81,11 +81,13 @@ layout-%:
 check-layout-%:
 	$(PYTHON) syn/pnr_check.py --reports $(call pnr_folder,$*,reports) --logs $(call pnr_folder,$*,logs)
 
+# make runs a recipe line that names MAKE even under -n, so the flat proof has a line of its own
 eqcheck-%:
 	$(call check_tools,$(EQ_TOOLS))
 	@test -f $(call routed_netlist,$*) || { echo "no routed netlist of build $*, run make pnr-$*" >&2; exit 1; }
 	@test -d build/syn/$(TOP)_$*.stages || { echo "no synthesis stages of build $*, run make pnr-$*" >&2; exit 1; }
-	$(if $(call kept_units,$*),$(MAKE) -k $(call unit_proofs,$*),$(call EQ_PREPARE_CMD,rtl/chv_$*.f,$(TOP),$(call routed_netlist,$*),build/syn/$(TOP)_$*.stages,build/eq/$*) && $(call EQ_CMD,build/eq/$*))
+	$(if $(call kept_units,$*),$(MAKE) -k $(call unit_proofs,$*))
+	$(if $(call kept_units,$*),,$(call EQ_PREPARE_CMD,rtl/chv_$*.f,$(TOP),$(call routed_netlist,$*),build/syn/$(TOP)_$*.stages,build/eq/$*) && $(call EQ_CMD,build/eq/$*))
 
 # one proof for each unit, in its place in the top with the other units as black boxes,
 # and one for the top with every unit boxed, each with its own folder and time budget
