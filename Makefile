@@ -133,7 +133,7 @@ coverage:
 	$(PYTHON) dv/coverage.py $(COVERAGE_ARGS)
 
 FORMAL_DIR ?= build/formal
-FORMAL_PROOFS = chv_regs_q chv_bt_search chv_bt_decide chv_osd_intake chv_osd_out chv_osd_elim chv_osd_cs
+FORMAL_PROOFS = chv_regs_q chv_bt_search chv_bt_decide chv_osd_intake chv_osd_out chv_osd_elim chv_osd_cs chv_osd_select
 FORMAL_TASKS = prove pdr bmc cover
 
 formal:
