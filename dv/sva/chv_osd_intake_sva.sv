@@ -22,6 +22,9 @@ module chv_osd_intake_sva (
     input wire                      first_beat,
     input wire                      drained,
     input wire                      sel_hard_rd_en,
+    input wire [`CHV_OSD_HARD_WORD_W-1:0] sel_hard_rd_word,
+    input wire [                    63:0] hard_rd_data,
+    input wire [      `CHV_OSD_N_W-1:0] code_n,
     input wire                      out_hard_rd_en,
     input wire [               1:0] used_reg,
     input wire [               1:0] complete_reg,
@@ -209,6 +212,25 @@ module chv_osd_intake_sva (
   // hard-decision readers
   one_hard_reader :
   assert property (!(sel_hard_rd_en && out_hard_rd_en));
+
+  // the walk finds no set bit at or above N
+  logic sel_read;
+  logic [`CHV_OSD_HARD_WORD_W-1:0] sel_word;
+  logic [63:0] pad_bits;
+
+  always_ff @(posedge clk) begin
+    sel_read <= sel_hard_rd_en;
+    sel_word <= sel_hard_rd_word;
+  end
+
+  always_comb begin
+    for (int bit_index = 0; bit_index < 64; bit_index++) begin
+      pad_bits[bit_index] = 32'(sel_word) * 64 + bit_index >= 32'(code_n);
+    end
+  end
+
+  hard_pad_bits_zero :
+  assert property (settled && sel_read |-> (hard_rd_data & pad_bits) == 64'd0);
 
 endmodule
 
