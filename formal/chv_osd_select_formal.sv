@@ -264,6 +264,88 @@ module chv_osd_select_formal (
       dut.build_start_reg == (pass_cycle == soft_words + 8'd3)));
 `endif
 
+
+`ifndef CHV_OSD_FORMAL_NO_WALK_BOUND
+  // walk potential: the credited words left in the word stage and its drain, or the arrival of
+  // the first column still upstream less one cycle for every column ahead of it, plus 3
+  localparam CHK_WORD_W = `CHV_OSD_CHK_WORD_W;
+
+  function automatic int span_cost(input logic [15:0] first, input logic [15:0] last);
+    if (last == first) return 1;
+    return int'(((last - 16'd1) >> 2) - (first >> 2)) + 2;
+  endfunction
+
+  function automatic logic span_ordered(input logic [15:0] first, input logic [15:0] last);
+    return first <= last && last <= `CHV_OSD_E_MAX && last - first <= `CHV_OSD_COL_WEIGHT_MAX;
+  endfunction
+
+  wire [1:0] span_count = dut.span_count_reg;
+  wire [1:0] index_count = dut.index_count_reg;
+  wire head = dut.span_rd_reg;
+  wire hold_items = dut.hold_valid_reg && hard_held != 64'd0;
+  wire [HARD_WORD_W:0] unissued = dut.scan_issued_reg ? '0 :
+      (HARD_WORD_W + 1)'(hard_words) - {1'b0, dut.scan_addr_reg};
+  logic [15:0] head_first;
+  logic [15:0] head_last;
+  logic [15:0] next_first;
+  logic [15:0] next_last;
+  int pending;
+  int drain;
+  int arrival;
+  int potential;
+
+  always_comb begin
+    head_first = dut.span_start_reg[head];
+    head_last = dut.span_end_reg[head];
+    next_first = dut.span_start_reg[!head];
+    next_last = dut.span_end_reg[!head];
+    pending = dut.col_active_reg ? int'(dut.word_last_reg) - int'(dut.word_cur_reg) + 1 : 0;
+    if (span_count != 2'd0) begin
+      pending += span_cost(head_first, head_last);
+    end
+    if (span_count == 2'd2) begin
+      pending += span_cost(next_first, next_last);
+    end
+    drain = (dut.col_active_reg || span_count != 2'd0 || dut.apply_valid_reg) ? 3 :
+        (dut.tog_valid_reg != '0 || dut.hold_valid_reg) ? 2 : 1;
+    arrival = 0;
+    if (unissued != '0) begin
+      arrival = 4 + int'(unissued) - int'(ptr_arrival) - int'(index_count);
+    end else if (hold_items && !dut.bits_valid_reg) begin
+      arrival = 4 - int'(ptr_arrival) - int'(index_count);
+    end else if (dut.bits_valid_reg) begin
+      arrival = (index_count == 2'd0 ? 3 : 2) - int'(ptr_arrival);
+    end else if (index_count != 2'd0) begin
+      arrival = 2 - int'(ptr_arrival);
+    end else if (ptr_arrival) begin
+      arrival = 1;
+    end
+    potential = pending + drain;
+    if (arrival != 0 && arrival + 3 > potential) begin
+      potential = arrival + 3;
+    end
+  end
+
+  walk_potential :
+  assert property (@(posedge clk) !checking || !walking || int'(left) >= potential);
+
+  walk_stages :
+  assert property (@(posedge clk) !checking || !walking || (
+      ptr_arrival == dut.ptr_wait_reg && index_count <= 2'd2 &&
+      {1'b0, span_count} + {2'b0, ptr_arrival} <= 3'd2 &&
+      (!dut.bits_valid_reg || (dut.bits_reg != 64'd0 &&
+      dut.bits_multi_reg == ($countones(dut.bits_reg) > 1))) &&
+      (!dut.col_active_reg || dut.word_cur_reg <= dut.word_last_reg) &&
+      (span_count == 2'd0 || span_ordered(head_first, head_last)) &&
+      (span_count != 2'd2 || span_ordered(next_first, next_last)) &&
+      (dut.scan_issued_reg || {1'b0, dut.scan_addr_reg} < (HARD_WORD_W + 1)'(hard_words)) &&
+      dut.span_wr_reg == (head ^ span_count[0]) &&
+      dut.index_wr_reg == (dut.index_rd_reg ^ index_count[0]) &&
+      (dut.scan_issued_reg || (!dut.bits_valid_reg && index_count == 2'd0 && !ptr_arrival &&
+      span_count == 2'd0 && !dut.col_active_reg && !dut.apply_valid_reg &&
+      dut.tog_valid_reg == '0 && dut.hold_valid_reg == (dut.scan_addr_reg != '0)))));
+`endif
+
   // reachability
   walk_done_cover :
   cover property (@(posedge clk) checking && selecting && elapsed == '0 && dut.held_valid_reg &&
