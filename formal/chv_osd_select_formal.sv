@@ -208,18 +208,15 @@ module chv_osd_select_formal (
     end
   end
 
-`ifndef CHV_OSD_FORMAL_WALK_ONLY
   first_read_after_take :
   assert property (@(posedge clk) !checking || !$past(start) || core_abort ||
       (sel_hard_rd_en && sel_hard_rd_word == '0));
-`endif
 
 `ifndef CHV_OSD_FORMAL_NO_WALK_BOUND
   residual_within_bound :
   assert property (@(posedge clk) !checking || !walking || left + credit >= 8'd1);
 `endif
 
-`ifndef CHV_OSD_FORMAL_WALK_ONLY
   selection_within_bound :
   assert property (@(posedge clk) !checking || !selecting ||
       elapsed + 8'd1 <= soft_words + COUNT_W'(`CHV_OSD_BOUND_SELECT));
@@ -262,10 +259,10 @@ module chv_osd_select_formal (
       dut.place_valid_reg == (pass_cycle >= 8'd3 && pass_cycle <= soft_words + 8'd2) &&
       (!dut.place_valid_reg || dut.place_word_reg == pass_word - 2'd3) &&
       dut.build_start_reg == (pass_cycle == soft_words + 8'd3)));
-`endif
 
 
 `ifndef CHV_OSD_FORMAL_NO_WALK_BOUND
+`ifndef CHV_OSD_FORMAL_NO_WALK_INDUCTION
   // walk potential: the credited words left in the word stage and its drain, or the arrival of
   // the first column still upstream less one cycle for every column ahead of it, plus 3
   localparam CHK_WORD_W = `CHV_OSD_CHK_WORD_W;
@@ -344,6 +341,7 @@ module chv_osd_select_formal (
       (dut.scan_issued_reg || (!dut.bits_valid_reg && index_count == 2'd0 && !ptr_arrival &&
       span_count == 2'd0 && !dut.col_active_reg && !dut.apply_valid_reg &&
       dut.tog_valid_reg == '0 && dut.hold_valid_reg == (dut.scan_addr_reg != '0)))));
+`endif
 `endif
 
   // reachability
