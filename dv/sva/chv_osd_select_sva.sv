@@ -8,6 +8,7 @@ module chv_osd_select_sva (
     input wire                        job_ready,
     input wire                        job_rejected,
     input wire [`CHV_OSD_LIMIT_W-1:0] job_col_limit,
+    input wire [    `CHV_OSD_N_W-1:0] code_n,
     input wire                        clear_done,
     input wire                        abort_req,
     input wire                        result_done,
@@ -74,6 +75,9 @@ module chv_osd_select_sva (
 
   take_not_missed :
   assert property (!core_busy && clear_done && job_ready |-> job_take);
+
+  code_of_taken_job :
+  assert property (job_take && !job_rejected |-> code_n != '0 && int'(code_n) <= `CHV_OSD_N_MAX);
 
   reject_with_take :
   assert property (reject_start == (job_take && job_rejected));
