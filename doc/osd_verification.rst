@@ -403,7 +403,7 @@ No post-processor row is waived.
 Formal proofs
 -------------
 
-``make formal`` proves four units with SymbiYosys at reduced limits (``N_MAX``
+``make formal`` proves five units with SymbiYosys at reduced limits (``N_MAX``
 and ``M_MAX`` 128, ``C_MAX`` 4, ``R_MAX`` 16). The intake proof shows that
 jobs reach the head of the two job buffers in arrival order, once each, and
 that no packet is written over a job still in the block. The result proof
@@ -412,10 +412,13 @@ job's tag on every beat, the status of the job flow and the specified length,
 and that the final check, the result, a rejected job and an aborted job end
 within their terms of the cycle bound. The elimination proof shows the same
 for the build and the elimination, and the candidates proof for the
-candidates, with the order and the candidate count. The start, residual and
-selection terms are not proved. The assumptions, sizes, engines, planted
-faults and run times are listed in the formal proofs README, section
-"Post-processor".
+candidates, with the order and the candidate count. The select proof shows
+that the walk reads its first hard word in the cycle after the take, that the
+take through the walk stays within the start and residual terms together, and
+that the selection stays within its term. Every term of the cycle bound is
+thus proved for its own unit, and their sum over a whole job is checked in
+simulation only. The assumptions, sizes, engines, planted faults and run times
+are listed in the formal proofs README, section "Post-processor".
 
 The same properties run as concurrent assertions in the bound checkers during
 every ``osd`` test: arrival order at the intake (``oldest_at_head``) and at
