@@ -177,8 +177,8 @@ module chv_osd_select_formal (
   assume property (@(posedge clk) !ptr_arrival || (ptr_rd_start <= ptr_rd_end &&
       ptr_rd_end <= `CHV_OSD_E_MAX && weight <= `CHV_OSD_COL_WEIGHT_MAX));
 
-  // start and residual, cycles left from the take: 4 + ceil(N/64) + 8, less one a cycle, plus
-  // W_j + 1 when the pointers of a column arrive, clamped at 63 which only lowers it
+  // cycles left of the start and residual terms, 4 + ceil(N/64) + 8 at the take, less one a
+  // cycle, plus W_j + 1 when the pointers of a column arrive, clamped at 63 which only lowers it
   wire [COUNT_W-1:0] hard_words = COUNT_W'((code_n + 8'd63) >> 6);
   wire [COUNT_W-1:0] soft_words = COUNT_W'((held_n + 8'd7) >> 3);
   wire [SLACK_W-1:0] credit = ptr_arrival ? words + 8'd1 : 8'd0;
@@ -191,7 +191,8 @@ module chv_osd_select_formal (
 
   always_ff @(posedge clk) begin
     if (start) begin
-      left <= SLACK_W'(`CHV_OSD_BOUND_START) + hard_words + SLACK_W'(`CHV_OSD_BOUND_RESIDUAL) - 8'd1;
+      left <= SLACK_W'(`CHV_OSD_BOUND_START) + hard_words +
+          SLACK_W'(`CHV_OSD_BOUND_RESIDUAL) - 8'd1;
     end else if (walking) begin
       left <= (left_spent > SLACK_MAX) ? SLACK_MAX : left_spent;
     end
@@ -263,8 +264,8 @@ module chv_osd_select_formal (
 
 `ifndef CHV_OSD_FORMAL_NO_WALK_BOUND
 `ifndef CHV_OSD_FORMAL_NO_WALK_INDUCTION
-  // walk potential: the credited words left in the word stage and its drain, or the arrival of
-  // the first column still upstream less one cycle for every column ahead of it, plus 3
+  // walk potential, the larger of the credited words left in the word stage with its drain and
+  // the latest arrival upstream less one cycle for every column ahead of it, plus 3
   localparam CHK_WORD_W = `CHV_OSD_CHK_WORD_W;
 
   function automatic int span_cost(input logic [15:0] first, input logic [15:0] last);
