@@ -261,9 +261,33 @@ module chv_osd_select_formal (
       (!dut.place_valid_reg || dut.place_word_reg == pass_word - 2'd3) &&
       dut.build_start_reg == (pass_cycle == soft_words + 8'd3)));
 
-
 `ifndef CHV_OSD_FORMAL_NO_WALK_BOUND
 `ifndef CHV_OSD_FORMAL_NO_WALK_INDUCTION
+  // set hard decisions read and not yet passed to a pointer read, and the words read in order
+  logic hard_arrival;
+  logic [COUNT_W-1:0] owed;
+  logic [HARD_WORD_W:0] words_read;
+  wire [COUNT_W-1:0] arrived = hard_arrival ? COUNT_W'($countones(hard_held)) : '0;
+
+  always_ff @(posedge clk) begin
+    hard_arrival <= rst_n && sel_hard_rd_en;
+    if (start) begin
+      owed <= '0;
+      words_read <= '0;
+    end else if (walking) begin
+      owed <= owed + arrived - {7'd0, sel_ptr_rd_en};
+      words_read <= words_read + {{HARD_WORD_W{1'b0}}, sel_hard_rd_en};
+    end
+  end
+
+  words_in_order :
+  assert property (@(posedge clk) !checking || !walking || !sel_hard_rd_en ||
+      {1'b0, sel_hard_rd_word} == words_read);
+
+  reads_match_bits :
+  assert property (@(posedge clk) !checking || !walking || dut.state_next != SEL_PREFIX || (
+      owed + arrived == {7'd0, sel_ptr_rd_en} && words_read == (HARD_WORD_W + 1)'(hard_words)));
+
   // walk potential, the larger of the credited words left in the word stage with its drain and
   // the latest arrival upstream less one cycle for every column ahead of it, plus 3
   localparam CHK_WORD_W = `CHV_OSD_CHK_WORD_W;
@@ -341,7 +365,12 @@ module chv_osd_select_formal (
       dut.index_wr_reg == (dut.index_rd_reg ^ index_count[0]) &&
       (dut.scan_issued_reg || (!dut.bits_valid_reg && index_count == 2'd0 && !ptr_arrival &&
       span_count == 2'd0 && !dut.col_active_reg && !dut.apply_valid_reg &&
-      dut.tog_valid_reg == '0 && dut.hold_valid_reg == (dut.scan_addr_reg != '0)))));
+      dut.tog_valid_reg == '0 && dut.hold_valid_reg == (dut.scan_addr_reg != '0))) &&
+      hard_arrival == (dut.hold_valid_reg && $past(sel_hard_rd_en)) &&
+      owed + arrived == (dut.hold_valid_reg ? COUNT_W'($countones(hard_held)) : '0) +
+      (dut.bits_valid_reg ? COUNT_W'($countones(dut.bits_reg)) : '0) + {6'd0, index_count} &&
+      words_read == (dut.scan_issued_reg ? (HARD_WORD_W + 1)'(hard_words) :
+      {1'b0, dut.scan_addr_reg})));
 `endif
 `endif
 
