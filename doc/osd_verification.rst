@@ -413,12 +413,14 @@ and that the final check, the result, a rejected job and an aborted job end
 within their terms of the cycle bound. The elimination proof shows the same
 for the build and the elimination, and the candidates proof for the
 candidates, with the order and the candidate count. The select proof shows
-that the walk reads its first hard word in the cycle after the take, that the
-take through the walk stays within the start and residual terms together, and
-that the selection stays within its term. Every term of the cycle bound is
-thus proved for its own unit, and their sum over a whole job is checked in
-simulation only. The assumptions, sizes, engines, planted faults and run times
-are listed in the formal proofs README, section "Post-processor".
+that the walk reads its first hard word in the cycle after the take, reads
+every hard word once and makes one pointer read for every set bit below N,
+that the take through the walk stays within the start and residual terms
+together, and that the selection stays within its term. Every term of the
+cycle bound is thus proved for its own unit, and their sum over a whole job is
+checked in simulation only. The assumptions, sizes, engines, planted faults
+and run times are listed in the formal proofs README, section "Post-
+processor".
 
 The same properties run as concurrent assertions in the bound checkers during
 every ``osd`` test: arrival order at the intake (``oldest_at_head``) and at
