@@ -419,8 +419,8 @@ that the take through the walk stays within the start and residual terms
 together, and that the selection stays within its term. Every term of the
 cycle bound is thus proved for its own unit, and their sum over a whole job is
 checked in simulation only. The assumptions, sizes, engines, planted faults
-and run times are listed in the formal proofs README, section "Post-
-processor".
+and run times are listed in the formal proofs README, section
+"Post-processor".
 
 The same properties run as concurrent assertions in the bound checkers during
 every ``osd`` test: arrival order at the intake (``oldest_at_head``) and at
