@@ -173,8 +173,9 @@ class osd_tests;
       int index, source, runs;
       bit [63:0] beats[$];
       bit [63:0] word64;
-      void'($fscanf(fd, "%s %d %d %s", word, index, source, word));
-      if (word != "s") begin
+      string field;
+      void'($fscanf(fd, "%s %d %d %s", word, index, source, field));
+      if (word != "job" || field != "s") begin
         osd_log::error($sformatf("%s: bad job %0d", name, k));
         break;
       end
