@@ -1,5 +1,5 @@
 # units keep the ports of their text, so that each can be proved against its own RTL
-# The setting is stored in the database, so every later step keeps it.
+# the setting is stored in the database, so every later step keeps it
 if {$::env(OPENROAD_HIERARCHICAL)} {
   # leaf pins of a net and of the nets inside the units it enters
   proc unit_net_pins {net} {
@@ -22,10 +22,9 @@ if {$::env(OPENROAD_HIERARCHICAL)} {
     return $pins
   }
 
-  # A signal that crosses a unit port and is read nowhere would lose its
-  # driver to eliminate_dead_logic in the floorplan step, which leaves the
-  # port undriven and the unit proofs unable to compare it, so its driver is
-  # kept with set_dont_touch.
+  # keep the driver of a signal that crosses a unit port and is read nowhere,
+  # because eliminate_dead_logic in the floorplan step would leave the port
+  # undriven, and the unit proofs cannot compare it
   set kept 0
   set seen [dict create]
   foreach unit [get_cells -quiet -filter "is_hierarchical == 1"] {
@@ -56,8 +55,8 @@ if {$::env(OPENROAD_HIERARCHICAL)} {
   }
   puts "kept $kept drivers of unit port signals that nothing reads"
 
-  # under the setting buffer_ports refuses an output whose net reaches into a
-  # unit (RSZ-9911), and hold repair then cannot pad it, so outputs are buffered first
+  # buffer the outputs first, because under the setting buffer_ports refuses an
+  # output whose net reaches into a unit (RSZ-9911) and hold repair cannot pad it
   buffer_ports -outputs
 }
 set_opt_config -keep_module_ports 1
