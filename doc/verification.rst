@@ -418,8 +418,8 @@ The testbench compares:
 
 A run fails unless it saw every fault code, a passing table, a row fault in
 the last four rows and one earlier, and a reset within a commit. Seeds 1 to 6
-of both builds with 600 tables each passed in Poppy on commit ``f2466c6``,
-and the four runs of the test list passed in Poppy and in Verilator. Run on
+of both builds with 600 tables each passed in the team simulator on commit ``f2466c6``,
+and the four runs of the test list passed in the team simulator and in Verilator. Run on
 scratch copies of the unit, the testbench failed the check pass of
 ``70a714a`` (finish two cycles early), mutants m12, m13 and m14, a copy whose
 lookups read pass state one cycle old, a copy that marks every active slot
