@@ -1,0 +1,205 @@
+`ifndef CHV_WIN_DEFS_VH
+`define CHV_WIN_DEFS_VH
+
+// build limits and derived widths
+`ifdef CHV_WIN_SMALL
+`define CHV_WIN_M_ROUND_MAX 256
+`define CHV_WIN_N_FRAME_MAX 512
+`define CHV_WIN_W_MAX 8
+`define CHV_WIN_CHECKS_MAX 512
+`define CHV_WIN_VARS_MAX 1024
+`define CHV_WIN_CHK_W 8
+`define CHV_WIN_QUBIT_W 9
+`define CHV_WIN_ROUND_IDX_W 3
+`define CHV_WIN_VAR_W 10
+`define CHV_WIN_ROUND_WORDS 4
+`define CHV_WIN_WORD_W 2
+`define CHV_WIN_RING_DEPTH 256
+`define CHV_WIN_RING_ADDR_W 8
+`define CHV_WIN_MAP_WORDS 512
+`define CHV_WIN_MAP_ADDR_W 9
+`define CHV_WIN_FRAME_BEATS 8
+`define CHV_WIN_FRAME_BEAT_W 3
+`define CHV_WIN_SYND_BEATS 8
+`define CHV_WIN_CORR_BEATS 16
+`define CHV_WIN_BEAT_W 4
+`define CHV_WIN_FRAME_WORDS 16
+`define CHV_WIN_FRAME_WORD_W 4
+`else
+`define CHV_WIN_M_ROUND_MAX 1024
+`define CHV_WIN_N_FRAME_MAX 2048
+`define CHV_WIN_W_MAX 16
+`define CHV_WIN_CHECKS_MAX 2048
+`define CHV_WIN_VARS_MAX 4096
+`define CHV_WIN_CHK_W 10
+`define CHV_WIN_QUBIT_W 11
+`define CHV_WIN_ROUND_IDX_W 4
+`define CHV_WIN_VAR_W 12
+`define CHV_WIN_ROUND_WORDS 16
+`define CHV_WIN_WORD_W 4
+`define CHV_WIN_RING_DEPTH 1024
+`define CHV_WIN_RING_ADDR_W 10
+`define CHV_WIN_MAP_WORDS 2048
+`define CHV_WIN_MAP_ADDR_W 11
+`define CHV_WIN_FRAME_BEATS 32
+`define CHV_WIN_FRAME_BEAT_W 5
+`define CHV_WIN_SYND_BEATS 32
+`define CHV_WIN_CORR_BEATS 64
+`define CHV_WIN_BEAT_W 6
+`define CHV_WIN_FRAME_WORDS 64
+`define CHV_WIN_FRAME_WORD_W 6
+`endif
+
+// ring
+`define CHV_WIN_SLOTS 64
+`define CHV_WIN_SLOT_W 6
+`define CHV_WIN_SLOT_COUNT_W 7
+
+// setting fields, sized for the large build in both builds so that the start check sees every value
+`define CHV_WIN_M_W 11
+`define CHV_WIN_N_W 12
+`define CHV_WIN_W_W 5
+`define CHV_WIN_VARS_W 13
+`define CHV_WIN_BITS_W 16
+`define CHV_WIN_TIMEOUT_W 24
+`define CHV_WIN_TIMEOUT_RESET 24'h000080
+`define CHV_WIN_ROUND_W 32
+`define CHV_WIN_CNT_W 32
+
+// decoder interface
+`define CHV_WIN_TAG_W 8
+`define CHV_WIN_SYND_USER_W 24
+`define CHV_WIN_DEC_SUBMIT 32'h0000_0044
+`define CHV_WIN_DEC_ABORT 32'h0000_0048
+
+// decoder result header
+`define CHV_WIN_RES_STATUS_LSB 8
+`define CHV_WIN_RES_STATUS_W 4
+`define CHV_WIN_RES_CORR_BIT 12
+`define CHV_WIN_RES_ERR_LSB 16
+`define CHV_WIN_RES_ITER_LSB 24
+`define CHV_WIN_RES_TRIALS_LSB 32
+`define CHV_WIN_RES_BEST_U_LSB 48
+`define CHV_WIN_ERR_W 8
+`define CHV_WIN_ITER_W 8
+`define CHV_WIN_TRIALS_W 16
+`define CHV_WIN_BEST_U_W 16
+
+// decoder status values
+`define CHV_WIN_DEC_SUCCESS 4'd0
+`define CHV_WIN_DEC_INVALID 4'd1
+`define CHV_WIN_DEC_ABORTED 4'd2
+`define CHV_WIN_DEC_REJECTED 4'd3
+`define CHV_WIN_DEC_NONE 4'd15
+
+// map entry
+`define CHV_WIN_KIND_LSB 0
+`define CHV_WIN_KIND_W 2
+`define CHV_WIN_MAP_ROUND_LSB 8
+`define CHV_WIN_MAP_ROUND_W 4
+`define CHV_WIN_MAP_INDEX_LSB 16
+`define CHV_WIN_MAP_INDEX_W 12
+`define CHV_WIN_KIND_NONE 2'd0
+`define CHV_WIN_KIND_DATA 2'd1
+`define CHV_WIN_KIND_MEAS 2'd2
+`define CHV_WIN_KIND_ILLEGAL 2'd3
+
+// stream states
+`define CHV_WIN_STATE_W 2
+`define CHV_WIN_STATE_IDLE 2'd0
+`define CHV_WIN_STATE_CHECK 2'd1
+`define CHV_WIN_STATE_RUN 2'd2
+`define CHV_WIN_STATE_STOP 2'd3
+
+// start codes
+`define CHV_WIN_ERR_NONE 8'h00
+`define CHV_WIN_ERR_BUSY 8'h01
+`define CHV_WIN_ERR_M_RANGE 8'h02
+`define CHV_WIN_ERR_N_RANGE 8'h03
+`define CHV_WIN_ERR_W_RANGE 8'h04
+`define CHV_WIN_ERR_C_RANGE 8'h05
+`define CHV_WIN_ERR_CHECKS_RANGE 8'h06
+`define CHV_WIN_ERR_VARS_RANGE 8'h07
+`define CHV_WIN_ERR_TIMEOUT_ZERO 8'h08
+`define CHV_WIN_ERR_MAP_NOT_LOADED 8'h09
+`define CHV_WIN_ERR_MAP_KIND 8'h0A
+`define CHV_WIN_ERR_MAP_ROUND 8'h0B
+`define CHV_WIN_ERR_MAP_INDEX 8'h0C
+
+// failure causes
+`define CHV_WIN_CAUSE_W 8
+`define CHV_WIN_CAUSE_NONE 8'd0
+`define CHV_WIN_CAUSE_REJECTED 8'd1
+`define CHV_WIN_CAUSE_NO_CORRECTION 8'd2
+`define CHV_WIN_CAUSE_RESULT_FORMAT 8'd3
+`define CHV_WIN_CAUSE_SUBMIT_ERROR 8'd4
+`define CHV_WIN_CAUSE_TIMEOUT 8'd5
+
+// commit header, beat 0
+`define CHV_WIN_HDR_TAG_LSB 0
+`define CHV_WIN_HDR_STATUS_LSB 8
+`define CHV_WIN_HDR_CORRECTED_BIT 12
+`define CHV_WIN_HDR_BAD_BIT 13
+`define CHV_WIN_HDR_FAILURE_BIT 14
+`define CHV_WIN_HDR_TIMEOUT_BIT 15
+`define CHV_WIN_HDR_FINAL_BIT 16
+`define CHV_WIN_HDR_STOP_BIT 17
+`define CHV_WIN_HDR_CAUSE_LSB 24
+`define CHV_WIN_HDR_ERR_LSB 32
+`define CHV_WIN_HDR_ITER_LSB 40
+`define CHV_WIN_HDR_TRIALS_LSB 48
+
+// commit header, beat 1
+`define CHV_WIN_HDR_ROUND_LSB 0
+`define CHV_WIN_HDR_COUNT_LSB 32
+`define CHV_WIN_HDR_BEST_U_LSB 40
+
+// cycle bound
+`define CHV_WIN_FIXED 40
+
+// s_axil register offsets
+`define CHV_WIN_AXIL_ADDR_W 15
+`define CHV_WIN_REG_ID 15'h0000
+`define CHV_WIN_REG_BUILD0 15'h0004
+`define CHV_WIN_REG_BUILD1 15'h0008
+`define CHV_WIN_REG_BUILD2 15'h000C
+`define CHV_WIN_REG_CFG_M 15'h0010
+`define CHV_WIN_REG_CFG_N 15'h0014
+`define CHV_WIN_REG_CFG_WINDOW 15'h0018
+`define CHV_WIN_REG_CFG_VARS 15'h001C
+`define CHV_WIN_REG_CFG_MODE 15'h0020
+`define CHV_WIN_REG_DEC_BASE 15'h0024
+`define CHV_WIN_REG_RESULT_TIMEOUT 15'h0028
+`define CHV_WIN_REG_START 15'h002C
+`define CHV_WIN_REG_STOP 15'h0030
+`define CHV_WIN_REG_STATUS 15'h0034
+`define CHV_WIN_REG_START_ERROR 15'h0038
+`define CHV_WIN_REG_IRQ_STATUS 15'h003C
+`define CHV_WIN_REG_IRQ_ENABLE 15'h0040
+`define CHV_WIN_REG_ROUNDS_IN 15'h0044
+`define CHV_WIN_REG_ROUNDS_DONE 15'h0048
+`define CHV_WIN_REG_CNT_ROUNDS 15'h004C
+`define CHV_WIN_REG_CNT_BAD 15'h0050
+`define CHV_WIN_REG_CNT_DROPPED 15'h0054
+`define CHV_WIN_REG_CNT_WINDOWS 15'h0058
+`define CHV_WIN_REG_CNT_FAILED 15'h005C
+`define CHV_WIN_REG_CNT_STALE 15'h0060
+`define CHV_WIN_REG_CNT_TIMEOUTS 15'h0064
+`define CHV_WIN_REG_CNT_CLEAR 15'h0068
+`define CHV_WIN_FRAME_BASE 15'h0400
+`define CHV_WIN_MAP_BASE 15'h4000
+
+`define CHV_WIN_ID_VALUE 32'h4348574D
+
+// interrupt status bits
+`define CHV_WIN_IRQ_COMMIT 0
+`define CHV_WIN_IRQ_FAILED 1
+`define CHV_WIN_IRQ_END 2
+`define CHV_WIN_IRQ_START_REFUSED 3
+`define CHV_WIN_IRQ_BAD_ROUND 4
+`define CHV_WIN_IRQ_STALE 5
+`define CHV_WIN_IRQ_DROPPED 6
+`define CHV_WIN_IRQ_STARTED 7
+`define CHV_WIN_IRQ_W 8
+
+`endif
