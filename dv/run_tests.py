@@ -13,7 +13,7 @@ from dataclasses import dataclass, field
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
-KINDS = ("py", "unit", "top", "osd")
+KINDS = ("py", "unit", "top", "osd", "win")
 BUILDS = ("large", "small")
 TOP_FILES = "dv/tb/tb_top.f"
 GATE_FILES = "dv/tb/tb_gate.f"
@@ -21,6 +21,8 @@ TOP_MODULE = "tb_top"
 OSD_FILES = "dv/osd/tb_osd_top.f"
 OSD_GATE_FILES = "dv/osd/tb_osd_gate.f"
 OSD_MODULE = "tb_osd_top"
+WIN_FILES = "dv/win/tb_win_top.f"
+WIN_MODULE = "tb_win_top"
 STARTS = ("random",)
 
 BAD_LINE = re.compile(r"^(\[\d+\]\s*)?%?(ERROR|FATAL|Error|Fatal)\b")
@@ -83,7 +85,7 @@ def read_testlist(path):
         for word in words[4:]:
             if word.startswith("+"):
                 plusargs.append(word)
-            elif word.startswith("start=") and word[len("start="):] in STARTS and kind in ("top", "osd") and not start:
+            elif word.startswith("start=") and word[len("start="):] in STARTS and kind in ("top", "osd", "win") and not start:
                 start = word[len("start="):]
             else:
                 sys.exit(f"{path}:{number}: '{word}' is neither a plusarg nor a start marker of a top-level test "
@@ -141,7 +143,9 @@ def shown(path):
 
 
 def rtl_name(kind, build):
-    return f"chv_osd_{build}" if kind == "osd" else f"chv_{build}"
+    if kind in ("osd", "win"):
+        return f"chv_{kind}_{build}"
+    return f"chv_{build}"
 
 
 def moved_rtl_list(name, rtl_dir, work):
@@ -176,6 +180,8 @@ def prepare_build(key, sim_root, rtl_dir=None, netlist=None):
         bench_list, top = TOP_FILES, TOP_MODULE
     elif kind == "osd":
         bench_list, top = OSD_FILES, OSD_MODULE
+    elif kind == "win":
+        bench_list, top = WIN_FILES, WIN_MODULE
     else:
         bench_list, top = f"dv/unit/{key[2]}.f", key[2]
     filelist = work / "files.f"
@@ -226,9 +232,9 @@ def start_flags(test):
     if not test.start:
         return ""
     flags = template("SIM_START_" + test.start.upper()).format(seed=test.seed)
-    if test.kind == "osd":
+    if test.kind in ("osd", "win"):
         # the template names the decoder's top level as the two-state module
-        flags = re.sub(r"\bchv_top\b", "chv_osd_top", flags)
+        flags = re.sub(r"\bchv_top\b", f"chv_{test.kind}_top", flags)
     return flags
 
 
@@ -244,7 +250,7 @@ def run_test(test, targets, run_template, timeout):
             test.status, test.reason = "FAIL", f"{target.error} (see {shown(target.log)})"
             return test
         plusargs = [f"+SEED={test.seed}"] + test.plusargs
-        if test.kind in ("top", "osd"):
+        if test.kind in ("top", "osd", "win"):
             plusargs.insert(0, f"+TEST={test.name}")
         if test.start and "{start}" not in run_template:
             test.status, test.reason = "FAIL", "the run template has no {start} field for the start marker"

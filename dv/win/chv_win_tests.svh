@@ -1,0 +1,587 @@
+class win_tests;
+  win_env env;
+  virtual win_ctl_if ctl;
+  int streams;
+
+  function new(win_env env, virtual win_ctl_if ctl);
+    this.env = env;
+    this.ctl = ctl;
+  endfunction
+
+  function win_stream make(bit clean = 0);
+    win_stream s = new();
+    int ok;
+    if (clean)
+      ok = s.randomize() with {
+        bad_pct == 0;
+        w * (n + m) + m + pad <= VARS_MAX;
+        m <= 200;
+        n <= 300;
+      };
+    else ok = s.randomize() with { w * (n + m) + m + pad <= 2 * VARS_MAX; };
+    if (!ok) win_log::error("stream randomize failed");
+    return s;
+  endfunction
+
+  task automatic run(win_stream s, bit truth = 0, int timeout = 0);
+    env.configure(s, 32'h100 * $urandom_range(0, 15), timeout);
+    env.start_stream();
+    env.queue_rounds(s);
+    env.wait_end();
+    env.check_registers();
+    if (truth) env.check_truth(s);
+    streams++;
+  endtask
+
+  task automatic enable_irq();
+    env.write_reg(REG_IRQ_ENABLE, $urandom);
+  endtask
+
+  // true corrections on clean streams, the frame against the injected errors
+  task automatic smoke();
+    win_stream s = make(1);
+    enable_irq();
+    run(s, 1);
+  endtask
+
+  task automatic truth(int count);
+    enable_irq();
+    for (int k = 0; k < count; k++) begin
+      win_stream s = make(1);
+      env.knobs.synd_ready_pct = win_knobs::pick(30, 100);
+      env.knobs.commit_ready_pct = win_knobs::pick(30, 100);
+      env.knobs.dec_ready_pct = win_knobs::pick(30, 100);
+      run(s, 1);
+    end
+  endtask
+
+  // every answer the decoder side can give, with backpressure everywhere
+  task automatic random_streams(int count);
+    env.responder.random_modes = 1;
+    foreach (env.responder.mode_weights[k]) env.responder.mode_weights[k] = 1;
+    env.responder.mode_weights[MODE_TRUE] = 8;
+    env.responder.mode_weights[MODE_RANDOM] = 4;
+    env.responder.mode_weights[MODE_NONE] = 0;
+    for (int k = 0; k < count; k++) begin
+      win_stream s = make();
+      enable_irq();
+      env.knobs.synd_ready_pct = win_knobs::pick(30, 100);
+      env.knobs.commit_ready_pct = win_knobs::pick(30, 100);
+      env.knobs.dec_ready_pct = win_knobs::pick(30, 100);
+      env.knobs.res_gap_pct = win_knobs::pick(0, 40);
+      env.knobs.beat_gap_pct = win_knobs::pick(0, 40);
+      env.knobs.round_gap = win_knobs::pick(0, 20);
+      run(s, 0);
+      if ($urandom % 4 == 0) env.write_reg(REG_CNT_CLEAR, 1);
+      if ($urandom % 3 == 0) env.write_reg(REG_IRQ_STATUS, $urandom);
+    end
+    env.responder.random_modes = 0;
+  endtask
+
+  // window 0 rejected at submit: its packet stays presented, with the ring full and the intake
+  // stalled, then more windows, a stop and a start
+  task automatic wm1();
+    win_stream s = make(1);
+    int strays;
+    if (!s.randomize() with { bad_pct == 0; w == 2; c == 1; m <= 100; n <= 40; rounds == 60; ref_mode == 0; })
+      win_log::error("stream randomize failed");
+    env.responder.modes = '{MODE_REJECTED, MODE_TRUE, MODE_TRUE, MODE_REJECTED, MODE_TRUE};
+    env.configure(s);
+    env.start_stream();
+    env.knobs.commit_hold = 1;
+    env.queue_rounds(s, 0, 40, 0, 0);
+    env.wait_cycles(4000);
+    if (env.sb.model.slots_used() < SLOTS) win_log::error($sformatf("ring not full, %0d slots used", env.sb.model.slots_used()));
+    env.knobs.commit_hold = 0;
+    env.wait_cycles(2000);
+    strays = env.responder.strays;
+    env.write_reg(REG_STOP, 1);
+    env.wait_end();
+    env.check_registers();
+    if (env.responder.strays == 0) win_log::error("the rejected window's packet was never drained at the decoder");
+    env.responder.modes = '{MODE_REJECTED};
+    run(s, 0);
+    win_log::info($sformatf("%0d packets drained as stray at the decoder", env.responder.strays));
+  endtask
+
+  // failed windows with a known data error in their rounds, then true corrections
+  task automatic wm2();
+    win_mode fails[$] = '{MODE_NONE, MODE_REJECTED_LATE, MODE_NO_CORR, MODE_SHORT, MODE_SUBMIT_ERROR, MODE_LATE,
+                          MODE_LONG, MODE_BAD_STATUS, MODE_TLAST0};
+    foreach (fails[k]) begin
+      win_stream s = make(1);
+      if (!s.randomize() with { bad_pct == 0; w == 3; c == 1; m <= 64; n <= 40; rounds == 8; ref_mode == 0;
+                                 no_errors == 1; })
+        win_log::error("stream randomize failed");
+      s.data_err[1][win_knobs::pick(0, s.n - 1)] = 1'b1;
+      rebuild_raw(s);
+      env.responder.modes = '{MODE_TRUE, fails[k]};
+      run(s, 1, 2);
+      if (env.sb.model.causes[CAUSE_NONE] == 0) win_log::error("no window corrected");
+    end
+  endtask
+
+  function void rebuild_raw(win_stream s);
+    bit [N_FRAME_MAX-1:0] cumulative = 0;
+    for (int t = 0; t < s.rounds; t++) begin
+      bit [M_ROUND_MAX-1:0] syndrome = 0;
+      cumulative ^= s.data_err[t];
+      for (int q = 0; q < s.n; q++)
+        if (cumulative[q]) for (int k = 0; k < s.checks_of[q].size(); k++) syndrome[s.checks_of[q][k]] ^= 1'b1;
+      s.raw[t] = syndrome ^ s.meas_err[t];
+      s.truth_before[t+1] = s.truth_before[t] ^ (s.ref_mode && t == 0 ? '0 : s.data_err[t]);
+    end
+  endfunction
+
+  // a measurement error at the first round and at a commit boundary, in both reference modes
+  task automatic wm3();
+    for (int mode = 0; mode < 2; mode++) begin
+      win_stream s = make(1);
+      if (!s.randomize() with { bad_pct == 0; w == 4; c == 2; m <= 40; n <= 30; rounds == 13; ref_mode == mode;
+                                 no_errors == 1; })
+        win_log::error("stream randomize failed");
+      s.meas_err[0][win_knobs::pick(0, s.m - 1)] = 1'b1;
+      s.meas_err[s.ref_mode + 1][win_knobs::pick(0, s.m - 1)] = 1'b1;
+      s.meas_err[s.ref_mode + 3][win_knobs::pick(0, s.m - 1)] = 1'b1;
+      s.data_err[s.ref_mode + 2][win_knobs::pick(0, s.n - 1)] = 1'b1;
+      rebuild_raw(s);
+      run(s, 1);
+    end
+  endtask
+
+  // resets in mid-packet and mid-result, then new streams; a decoder that never answers
+  task automatic wm4();
+    win_stream s = make(1);
+    for (int k = 0; k < 3; k++) begin
+      s = make(1);
+      env.configure(s);
+      env.start_stream();
+      env.queue_rounds(s);
+      env.knobs.res_gap_pct = 60;
+      wait_for(k == 0 ? 1 : k == 1 ? 2 : 3);
+      reset_now();
+      env.knobs.res_gap_pct = 10;
+      run(make(1), 1);
+    end
+    s = make(1);
+    env.responder.default_mode = MODE_NONE;
+    env.configure(s, 32'h200, 2);
+    env.start_stream();
+    env.queue_rounds(s, 0, s.rounds - 1, -1, 0);
+    env.wait_cycles(3000);
+    env.write_reg(REG_STOP, 1);
+    env.wait_end();
+    env.check_registers();
+    env.responder.default_mode = MODE_TRUE;
+    run(make(1), 1);
+  endtask
+
+  // 1 a syndrome packet in flight, 2 a result packet in flight, 3 a round packet in flight
+  task automatic wait_for(int what);
+    for (int k = 0; k < 200000; k++) begin
+      @(posedge ctl.clk);
+      if (what == 1 && env.sb.synd_index > 0) return;
+      if (what == 2 && env.sb.model.res_open && env.sb.model.res_beats > 0) return;
+      if (what == 3 && env.sb.model.round_open && env.sb.model.round_beat_count > 0) return;
+    end
+    win_log::info($sformatf("point %0d not reached before the reset", what));
+  endtask
+
+  task automatic reset_now(int cycles = 3);
+    env.source.flush();
+    ctl.rst_n <= 0;
+    repeat (cycles) @(posedge ctl.clk);
+    env.idle();
+    env.responder.reset();
+    env.source.sent = env.source.queued;
+    ctl.rst_n <= 1;
+    first_cycle_access();
+  endtask
+
+  // a write and a read offered in the first cycle after reset
+  task automatic first_cycle_access();
+    bit [31:0] value;
+    fork
+      env.write_reg(REG_IRQ_ENABLE, 8'h5a, 0);
+      env.read_reg(REG_ID, value, 0);
+    join
+    env.wait_cycles(4);
+  endtask
+
+  // m just above a multiple of 64 at the build's limits, every window against the bound
+  task automatic wm5();
+    int sizes[$] = '{65, 129, CHECKS_MAX / W_MAX + 1 > M_ROUND_MAX ? M_ROUND_MAX : CHECKS_MAX / 2 + 1};
+    foreach (sizes[k]) begin
+      win_stream s = new();
+      int m_value = sizes[k];
+      if (!s.randomize() with { m == m_value; w * m <= CHECKS_MAX; bad_pct == 0; rounds inside {[8:24]}; n <= 300; })
+        win_log::error("stream randomize failed");
+      env.knobs.synd_ready_pct = 100;
+      env.knobs.commit_ready_pct = 100;
+      run(s, 0);
+    end
+    if (env.sb.bound_checked == 0) win_log::error("no window checked against the cycle bound");
+  endtask
+
+  // bad rounds at every place in the window
+  task automatic bad_rounds();
+    for (int k = 0; k < 6; k++) begin
+      win_stream s = new();
+      if (!s.randomize() with { m inside {[65:200]}; w inside {[2:4]}; rounds inside {[10:20]}; n <= 64; bad_pct == 0; })
+        win_log::error("stream randomize failed");
+      case (k)
+        0: s.shape[0] = 1;
+        1: s.shape[s.c] = 2;
+        2: s.shape[s.c - 1] = 1;
+        3: begin
+          s.shape[3] = 1;
+          s.shape[4] = 2;
+        end
+        4: s.shape[s.rounds - 1] = 1;
+        default: s.shape[s.rounds - 1] = 2;
+      endcase
+      run(s, 0);
+    end
+    if (env.sb.model.cnt_bad == 0 && env.sb.model.windows_done == 0) win_log::error("no bad round seen");
+  endtask
+
+  // final windows with fewer rounds left than C and than W
+  task automatic final_window();
+    for (int k = 0; k < 6; k++) begin
+      win_stream s = make(1);
+      if (!s.randomize() with { bad_pct == 0; w inside {[3:W_MAX]}; c inside {[2:w]}; m <= 100; n <= 64;
+                                 rounds inside {[1:40]}; w * (n + m) + m + pad <= VARS_MAX; })
+        win_log::error("stream randomize failed");
+      run(s, 1);
+    end
+    begin
+      win_stream s = make(1);
+      if (!s.randomize() with { bad_pct == 0; rounds == 1; ref_mode == 1; m <= 64; n <= 64;
+                                 w * (n + m) + m + pad <= VARS_MAX; })
+        win_log::error("stream randomize failed");
+      run(s, 0);
+    end
+  endtask
+
+  // rounds before the start and after the last round are drained
+  task automatic rounds_outside();
+    win_stream s = make(1);
+    env.configure(s);
+    env.queue_rounds(s, 0, 2);
+    env.wait_cycles(300);
+    env.start_stream();
+    env.queue_rounds(s);
+    env.queue_rounds(s, 0, 3);
+    env.wait_end();
+    env.check_registers();
+    if (env.sb.model.cnt_dropped == 0) win_log::error("no round dropped");
+  endtask
+
+  // every start code in turn
+  task automatic start_refused();
+    win_stream s = make(1);
+    bit [31:0] value;
+    enable_irq();
+    env.write_reg(REG_START, 1);
+    env.wait_cycles(VARS_MAX / 2 + 12);
+    env.read_reg(REG_START_ERROR, value);
+    env.configure(s);
+    for (int code = ERR_M_RANGE; code <= ERR_MAP_INDEX; code++) begin
+      bit [31:0] cfg_window;
+      int entry = win_knobs::pick(0, s.vars - 1);
+      s.settings(cfg_window);
+      case (code)
+        ERR_M_RANGE: env.write_reg(REG_CFG_M, $urandom % 2 ? 0 : win_knobs::pick(M_ROUND_MAX + 1, 2047));
+        ERR_N_RANGE: env.write_reg(REG_CFG_N, $urandom % 2 ? 0 : win_knobs::pick(N_FRAME_MAX + 1, 4095));
+        ERR_W_RANGE: env.write_reg(REG_CFG_WINDOW, $urandom % 2 ? 0 : W_MAX + 1 + ($urandom % (31 - W_MAX)));
+        ERR_C_RANGE: env.write_reg(REG_CFG_WINDOW, {cfg_window[31:13], $urandom % 2 ? 5'd0 : 5'(s.w + 1), cfg_window[7:0]});
+        ERR_CHECKS_RANGE: begin
+          env.write_reg(REG_CFG_M, M_ROUND_MAX);
+          env.write_reg(REG_CFG_WINDOW, {19'd0, 5'd1, 3'd0, 5'(W_MAX)});
+        end
+        ERR_VARS_RANGE: env.write_reg(REG_CFG_VARS, $urandom % 2 ? 0 : win_knobs::pick(VARS_MAX + 1, 8191));
+        ERR_TIMEOUT_ZERO: env.write_reg(REG_RESULT_TIMEOUT, 0);
+        ERR_MAP_NOT_LOADED: begin
+          reset_now();
+          env.configure(s, 32'h100, 0, 0);
+        end
+        ERR_MAP_KIND: env.write_reg(MAP_BASE + 15'(4 * entry), 32'h3 | $urandom & 32'hfffffffc);
+        ERR_MAP_ROUND: env.write_reg(MAP_BASE + 15'(4 * entry), map_entry(1 + $urandom % 2, s.w + $urandom % (16 - s.w), 0));
+        default: env.write_reg(MAP_BASE + 15'(4 * entry), $urandom % 2 ?
+                               map_entry(KIND_DATA, 0, win_knobs::pick(s.n, 4095)) :
+                               map_entry(KIND_MEAS, 0, win_knobs::pick(s.m, 4095)));
+      endcase
+      env.write_reg(REG_START, 1);
+      env.wait_cycles(VARS_MAX / 2 + 12);
+      env.read_reg(REG_START_ERROR, value);
+      if (value[7:0] != code) win_log::error($sformatf("START_ERROR %h, expected code %h", value, code));
+      env.read_reg(REG_IRQ_STATUS, value);
+      env.read_reg(REG_STATUS, value);
+      env.configure(s);
+    end
+    run(s, 1);
+    // a second start while running, and a stop while checking
+    env.configure(s);
+    env.start_stream(0);
+    env.wait_cycles(3);
+    env.write_reg(REG_STOP, 1);
+    env.wait_cycles(VARS_MAX / 2 + 12);
+    env.write_reg(REG_START, 1);
+    env.read_reg(REG_START_ERROR, value);
+    env.queue_rounds(s);
+    env.wait_end();
+    env.check_registers();
+  endtask
+
+  task automatic all_zero();
+    win_stream s = make(1);
+    if (!s.randomize() with { no_errors == 1; bad_pct == 0; m <= 300; w * (n + m) + m + pad <= VARS_MAX; })
+      win_log::error("stream randomize failed");
+    run(s, 1);
+    if (env.sb.model.frame != 0) win_log::error("frame not zero after an all-zero stream");
+  endtask
+
+  // a stop in each phase of a window
+  task automatic stop_phases();
+    for (int point = 0; point < 6; point++) begin
+      win_stream s = make(1);
+      if (!s.randomize() with { bad_pct == 0; m <= 100; n <= 64; rounds inside {[20:40]}; w <= 4;
+                                 w * (n + m) + m + pad <= VARS_MAX; })
+        win_log::error("stream randomize failed");
+      env.responder.default_mode = point == 2 ? MODE_NONE : MODE_TRUE;
+      env.knobs.res_delay = point == 2 ? 30 : 200;
+      env.configure(s, 32'h300, point == 2 ? 1 : 0);
+      env.start_stream();
+      env.queue_rounds(s);
+      stop_at(point);
+      env.wait_end();
+      env.check_registers();
+      env.responder.default_mode = MODE_TRUE;
+      env.knobs.res_delay = 30;
+    end
+    run(make(1), 1);
+  endtask
+
+  // 0 waiting for rounds, 1 submit in flight, 2 job outstanding, 3 result being taken,
+  // 4 commit being sent, 5 a result header in the stop's cycle
+  task automatic stop_at(int point);
+    win_model model = env.sb.model;
+    for (int k = 0; k < 400000; k++) begin
+      bit hit;
+      @(posedge ctl.clk);
+      case (point)
+        0: hit = model.phase == model.PH_WAIT && model.rounds_in > 0;
+        1: hit = model.phase == model.PH_SUBMIT && env.sb.dec_open;
+        2: hit = model.phase == model.PH_JOB;
+        3: hit = model.phase == model.PH_RESULT;
+        4: hit = model.phase == model.PH_COMMIT && env.sb.commit_index > 0;
+        default: hit = model.phase == model.PH_JOB && env.responder.results.size() > 0;
+      endcase
+      if (hit) break;
+    end
+    env.write_reg(REG_STOP, 1, 0);
+  endtask
+
+  // a stop and a result header in the same cycle
+  task automatic stop_result();
+    for (int k = 0; k < 8; k++) begin
+      win_stream s = make(1);
+      win_model model = env.sb.model;
+      if (!s.randomize() with { bad_pct == 0; m <= 64; n <= 64; rounds inside {[20:40]}; w <= 3;
+                                 w * (n + m) + m + pad <= VARS_MAX; })
+        win_log::error("stream randomize failed");
+      env.knobs.res_delay = 0;
+      env.responder.silent = 1;
+      env.configure(s);
+      env.start_stream();
+      env.queue_rounds(s);
+      for (int guard = 0; guard < 200000 && !(model.phase == model.PH_JOB && env.responder.results.size() > 0); guard++)
+        @(posedge ctl.clk);
+      // the response follows the write by one cycle, so the header is offered two cycles after the write starts
+      fork
+        env.write_reg(REG_STOP, 1, 0);
+        begin
+          repeat (win_knobs::pick(1, 4)) @(posedge ctl.clk);
+          env.responder.silent = 0;
+        end
+      join
+      env.wait_end();
+      env.check_registers();
+      env.knobs.res_delay = 30;
+    end
+  endtask
+
+  // settings and map writes while running are refused
+  task automatic writes_running();
+    win_stream s = make(1);
+    env.configure(s);
+    env.start_stream();
+    env.queue_rounds(s);
+    for (int k = 0; k < 20; k++) begin
+      bit [14:0] addr = k % 4 == 3 ? MAP_BASE + 15'(4 * win_knobs::pick(0, VARS_MAX - 1)) :
+          REG_CFG_M + 15'(4 * win_knobs::pick(0, 6));
+      env.wait_cycles(win_knobs::pick(0, 50));
+      env.write_reg(addr, $urandom);
+    end
+    env.wait_end();
+    env.check_registers();
+    env.check_truth(s);
+  endtask
+
+  // resets alone and in mid-traffic, each followed by an access in its first cycle
+  task automatic resets();
+    bit [31:0] value;
+    reset_now(1);
+    reset_now(5);
+    for (int k = 0; k < 4; k++) begin
+      win_stream s = make(1);
+      env.configure(s);
+      env.start_stream();
+      env.queue_rounds(s);
+      env.wait_cycles(win_knobs::pick(10, 3000));
+      reset_now(win_knobs::pick(1, 4));
+      env.read_reg(REG_STATUS, value);
+    end
+    run(make(1), 1);
+  endtask
+endclass
+
+// the model alone against packets worked out by hand from the specification
+class win_model_check;
+  win_model model;
+  int cycle;
+  int checked;
+
+  function void expect_text(string text, string what);
+    if (text != "") win_log::error($sformatf("model self-test, %s: %s", what, text));
+  endfunction
+
+  function void step(int count = 1);
+    repeat (count) begin
+      model.tick(cycle);
+      cycle++;
+    end
+  endfunction
+
+  function void write(bit [14:0] addr, bit [31:0] data);
+    expect_text(model.host_write(cycle, addr, data, model.write_response(addr, cycle) == 2 ? 2'b10 : 2'b00),
+                $sformatf("write %h", addr));
+    step();
+  endfunction
+
+  function void send_round(bit [63:0] beats[$], bit last);
+    foreach (beats[b]) begin
+      expect_text(model.round_beat(cycle, beats[b], last, b == beats.size() - 1), "round");
+      step();
+    end
+  endfunction
+
+  function void expect_write(bit [31:0] addr, bit [31:0] data, bit [1:0] resp);
+    expect_text(model.dec_write(cycle, addr, data), "m_axil write");
+    step(2);
+    expect_text(model.dec_response(cycle, resp), "m_axil response");
+    step();
+    checked++;
+  endfunction
+
+  function void expect_synd(bit [63:0] beats[$], bit [23:0] user);
+    foreach (beats[b]) begin
+      expect_text(model.synd_beat(cycle, cycle, beats[b], user, b == beats.size() - 1, b), "syndrome beat");
+      step();
+    end
+    checked++;
+  endfunction
+
+  function void send_result(bit [63:0] beats[$], bit [7:0] tag);
+    foreach (beats[b]) begin
+      model.res_beat(cycle, beats[b], tag, b == beats.size() - 1);
+      step();
+    end
+  endfunction
+
+  function void expect_commit(bit [63:0] beats[$]);
+    if (model.commits.size() == 0) win_log::error("model self-test: no commit packet expected");
+    foreach (beats[b]) begin
+      expect_text(model.commit_beat(cycle, beats[b], b == beats.size() - 1, b), "commit beat");
+      step();
+    end
+    checked++;
+  endfunction
+
+  function void run();
+    bit [31:0] data, known;
+    bit [1:0] resp;
+    model = new();
+    cycle = 10;
+
+    // m 3, n 4, W 2, C 1, N 6, no reference round
+    write(REG_CFG_M, 3);
+    write(REG_CFG_N, 4);
+    write(REG_CFG_WINDOW, 32'h0102);
+    write(REG_CFG_VARS, 6);
+    write(REG_DEC_BASE, 32'h1000);
+    write(REG_RESULT_TIMEOUT, 2);
+    write(MAP_BASE + 0, map_entry(KIND_DATA, 0, 0));
+    write(MAP_BASE + 4, map_entry(KIND_DATA, 0, 2));
+    write(MAP_BASE + 8, map_entry(KIND_MEAS, 0, 1));
+    write(MAP_BASE + 12, map_entry(KIND_DATA, 1, 1));
+    write(MAP_BASE + 16, 32'h0fff_0f00);
+    write(MAP_BASE + 20, map_entry(KIND_MEAS, 1, 2));
+    write(REG_IRQ_ENABLE, 8'hff);
+    write(REG_START, 0);
+    step(20);
+    if (model.state != ST_RUN) win_log::error("model self-test: start refused");
+    send_round('{64'b010}, 0);
+    send_round('{64'hffff_fff0_0000_0003}, 0);
+    expect_write(32'h1044, 0, 0);
+    send_round('{64'b111}, 1);
+    expect_synd('{64'h0a}, 24'h000600);
+    send_result('{64'h0007_0002_0500_1000, 64'h1234, 64'h2d}, 0);
+    expect_commit('{64'h0002_0500_0000_1000, 64'h0000_0701_0000_0000, 64'h1});
+    expect_write(32'h1044, 1, 0);
+    expect_synd('{64'h23}, 24'h000601);
+    send_result('{64'h0003_0000_0900_1100, 64'h0, 64'h2a}, 1);
+    expect_commit('{64'h0000_0900_0001_1101, 64'h0000_0302_0000_0001, 64'h6});
+    if (model.frame[3:0] != 4'b0111 || model.reference[2:0] != 3'b011 || model.state != ST_IDLE)
+      win_log::error($sformatf("model self-test: frame %b reference %b state %0d", model.frame[3:0],
+                               model.reference[2:0], model.state));
+
+    // reference round, a long round, a submit error
+    write(REG_CFG_MODE, 1);
+    write(REG_START, 0);
+    step(20);
+    send_round('{64'b101}, 0);
+    send_round('{64'b111, 64'h0}, 0);
+    send_round('{64'b001}, 1);
+    expect_write(32'h1044, 2, 2'b10);
+    expect_commit('{64'h0000_0000_0401_6f02, 64'h0000_0002_0000_0001, 64'h0});
+    model.read(cycle + 10, REG_CNT_BAD, data, resp, known);
+    if (data != 1 || known != 32'hffff_ffff) win_log::error($sformatf("model self-test: CNT_BAD %0d", data));
+    model.read(cycle + 10, REG_CNT_WINDOWS, data, resp, known);
+    if (data != 3) win_log::error($sformatf("model self-test: CNT_WINDOWS %0d", data));
+
+    // a timeout, then the late result drained as stale
+    write(REG_CFG_MODE, 0);
+    write(REG_START, 0);
+    step(20);
+    send_round('{64'b100}, 0);
+    send_round('{64'b100}, 1);
+    expect_text(model.dec_write(cycle, 32'h1044, 3), "submit");
+    step();
+    expect_text(model.dec_response(cycle, 0), "submit response");
+    step();
+    expect_synd('{64'h04}, 24'h000603);
+    step(510);
+    if (model.writes.size() != 0) win_log::error("model self-test: abort one cycle early");
+    step();
+    expect_write(32'h1048, 3, 0);
+    send_result('{64'h0000_0000_0000_0200, 64'h0}, 3);
+    expect_commit('{64'h0000_0000_0501_cf03, 64'h0000_0002_0000_0000, 64'h0});
+    model.read(cycle, REG_CNT_STALE, data, resp, known);
+    if (data != 1) win_log::error($sformatf("model self-test: CNT_STALE %0d", data));
+    if (model.irq_status != 8'b1011_0111) win_log::error($sformatf("model self-test: IRQ_STATUS %b", model.irq_status));
+    if (model.writes.size() + model.synd.size() + model.commits.size() != 0)
+      win_log::error("model self-test: expectations left over");
+    win_log::info($sformatf("model self-test: %0d items checked", checked));
+  endfunction
+endclass
