@@ -62,7 +62,7 @@ class win_stream;
     w inside {[1:W_MAX]};
     c inside {[1:w]};
     w * m <= CHECKS_MAX;
-    rounds inside {[1:60]};
+    rounds dist {[1:8] :/ 1, [9:60] :/ 3, [61:200] :/ 1};
     data_pm inside {[0:40]};
     meas_pm inside {[0:40]};
     bad_pct dist {0 :/ 3, [1:15] :/ 1};

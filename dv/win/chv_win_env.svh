@@ -57,6 +57,9 @@ class win_scoreboard;
   int commit_index;
   bit [63:0] commit_beats[$];
   int irq_want = -1;
+  int irq_next = -1;
+  bit previous_irq;
+  int last_decision = -1000;
 
   // cycle bound of the window being tracked
   win_window bound_win;
@@ -133,6 +136,7 @@ class win_scoreboard;
     commit_index = 0;
     commit_beats.delete();
     irq_want = -1;
+    irq_next = -1;
     bound_win = null;
   endfunction
 
@@ -167,6 +171,12 @@ class win_scoreboard;
     s.commit_data = commit.tdata;
     s.irq = ctl.irq;
     return s;
+  endfunction
+
+  bit debug = $test$plusargs("DEBUG");
+
+  function void note(string text);
+    if (debug) win_log::info(text);
   endfunction
 
   function void fail(string text);
@@ -209,6 +219,8 @@ class win_scoreboard;
     hold_check(s, next);
 
     // irq, registered from the state of the cycle before
+    if (debug && s.irq != previous_irq) note($sformatf("irq %b in cycle %0d", s.irq, cycle));
+    previous_irq = s.irq;
     if (irq_want >= 0) begin
       irq_checks++;
       if (s.irq != irq_want)
@@ -223,9 +235,14 @@ class win_scoreboard;
     if (write_done && {aw_addr[14:2], 2'b00} == REG_IRQ_STATUS && model.mapped(aw_addr)) model.irq_clear(cycle, w_data[7:0]);
 
     bound_cycle(s);
+    check_round_ready(s);
 
     // transfers
-    if (s.round_v && s.round_r) fail(model.round_beat(cycle, s.round_data, s.round_user, s.round_last));
+    if (s.round_v && s.round_r) begin
+      if (!model.round_open) note($sformatf("round packet starts in cycle %0d, state %0d", cycle, model.state));
+      fail(model.round_beat(cycle, s.round_data, s.round_user, s.round_last));
+      if (s.round_last) note($sformatf("round packet ends in cycle %0d, %s", cycle, model.round_ring ? "ring" : "dropped"));
+    end
     if (s.res_v && s.res_r) model.res_beat(cycle, s.res_data, s.res_user, s.res_last);
     if ((s.dec_aw_v || s.dec_w_v) && !dec_open) begin
       dec_open = 1;
@@ -259,6 +276,7 @@ class win_scoreboard;
       fail(model.commit_beat(cycle, s.commit_data, s.commit_last, commit_index));
       commit_index = s.commit_last ? 0 : commit_index + 1;
       if (s.commit_last) begin
+        note($sformatf("commit packet ends in cycle %0d: %h %h", cycle, commit_beats[0], commit_beats[1]));
         commit_packets++;
         if (responder != null) responder.commit_seen(commit_beats);
         if (head != null) sample_commit(head, commit_beats, cycle);
@@ -268,6 +286,7 @@ class win_scoreboard;
     model.tick(cycle);
 
     // a register write takes effect in the cycle of its response
+    if (write_done && model.phase == model.PH_SUBMIT && (next.dec_aw_v || next.dec_w_v)) model.submit_seen = 1;
     if (write_done) begin
       bit [1:0] resp = next.b_resp;
       bit [14:0] offset = {aw_addr[14:2], 2'b00};
@@ -277,13 +296,31 @@ class win_scoreboard;
       end
       last_write_addr = aw_addr;
       last_write_data = w_data;
+      note($sformatf("host write %h data %h response %0d, effect in cycle %0d", aw_addr, w_data, resp, cycle + 1));
       fail(model.host_write(cycle + 1, aw_addr, w_data, resp));
       writes_checked++;
     end
     if (s.r_v && s.r_r) check_read(cycle, ar_addr, s.r_data, s.r_resp);
     if (s.ar_v && s.ar_r) ar_addr = s.ar_addr;
     if (bound_win == null && model.cur != null) start_bound(model.cur);
-    irq_want = model.irq_expected(cycle + 1);
+    irq_want = irq_next;
+    irq_next = model.irq_expected(cycle + 1);
+  endfunction
+
+  // the intake is ready in every state but the check, and at a round's first beat while the ring is
+  // full; a commit's decision can come a few cycles after the last result beat, hence the margin
+  function void check_round_ready(win_sample s);
+    bit want;
+    if (model.phase == model.PH_COMMIT || model.phase == model.PH_RESULT) last_decision = s.cycle;
+    if (!s.round_v || s.round_r || s.cycle < 1) return;
+    case (model.state)
+      ST_IDLE, ST_STOP: want = 1;
+      ST_RUN: want = model.round_open || model.last_seen ||
+          model.slots_used() < SLOTS && s.cycle > last_decision + 8 && s.cycle > model.start_end + 2;
+      default: want = 0;
+    endcase
+    if (want) fail($sformatf("s_axis_round_tready low in cycle %0d (state %0d, %0d slots in use)", s.cycle, model.state,
+                             model.slots_used()));
   endfunction
 
   function void check_read(int cycle, bit [14:0] addr, bit [31:0] data, bit [1:0] resp);

@@ -707,31 +707,34 @@ class win_model;
     win_packet want;
     bit [63:0] real_data;
     bit zero_ok, real_ok;
+    string text = "";
     if (synd.size() == 0) return $sformatf("syndrome beat %h user %h not expected", data, user);
     want = synd[0];
-    real_data = want.beats[index];
+    real_data = index < want.beats.size() ? want.beats[index] : 64'd0;
     real_ok = want.dead < 0 || presented <= want.dead + 1;
     zero_ok = want.dead >= 0 && presented > want.dead;
     if (user != want.user || last != (index == want.beats.size() - 1))
-      return $sformatf("syndrome beat %0d of window %0d: user %h last %b, expected %h %b", index, want.window,
+      text = $sformatf("syndrome beat %0d of window %0d: user %h last %b, expected %h %b", index, want.window,
                        user, last, want.user, index == want.beats.size() - 1);
-    if (!(real_ok && data == real_data || zero_ok && data == 0))
-      return $sformatf("syndrome beat %0d of window %0d presented in cycle %0d: %h, expected %h%s", index,
+    else if (!(real_ok && data == real_data || zero_ok && data == 0))
+      text = $sformatf("syndrome beat %0d of window %0d presented in cycle %0d: %h, expected %h%s", index,
                        want.window, presented, data, real_ok ? real_data : 64'd0,
                        want.dead >= 0 ? $sformatf(" (job dead in cycle %0d)", want.dead) : "");
     if (last) void'(synd.pop_front());
-    return "";
+    return text;
   endfunction
 
   function string commit_beat(int cycle, bit [63:0] data, bit last, int index);
     win_packet want;
+    string text = "";
     if (commits.size() == 0) return $sformatf("commit beat %h not expected", data);
     want = commits[0];
+    // a mismatch is reported and the packet still ends at the port's TLAST, to keep the model in step
     if (index >= want.beats.size() || data != want.beats[index] || last != (index == want.beats.size() - 1))
-      return $sformatf("commit beat %0d of %s: %h last %b, expected %h last %b", index,
+      text = $sformatf("commit beat %0d of %s: %h last %b, expected %h last %b", index,
                        want.stop ? "the stop packet" : $sformatf("window %0d", want.window), data, last,
                        index < want.beats.size() ? want.beats[index] : 64'd0, index == want.beats.size() - 1);
-    if (!last) return "";
+    if (!last) return text;
     void'(commits.pop_front());
     raise(IRQ_COMMIT, cycle);
     if (want.failed) raise(IRQ_FAILED, cycle);
@@ -748,7 +751,7 @@ class win_model;
       stopping = 0;
       phase = PH_WAIT;
       cur = null;
-      return "";
+      return text;
     end
     cur = null;
     if (stopping) stop_packet();
@@ -756,13 +759,14 @@ class win_model;
       phase = PH_WAIT;
       try_form(cycle);
     end
-    return "";
+    return text;
   endfunction
 
   function void tick(int cycle);
     if (state == ST_CHECK && cycle >= check_end) finish_check(cycle);
-    if (phase == PH_JOB && cycle >= deadline) begin
-      if (cur.synd.dead < 0) cur.synd.dead = cycle;
+    // the abort may be presented in the timeout cycle itself, so it is expected from the cycle before
+    if (phase == PH_JOB && cycle + 1 >= deadline) begin
+      if (cur.synd.dead < 0) cur.synd.dead = cycle + 1;
       begin_abort(cycle);
       phase = PH_TIMEOUT;
     end

@@ -83,13 +83,13 @@ class win_tests;
   task automatic wm1();
     win_stream s = make(1);
     int strays;
-    if (!s.randomize() with { bad_pct == 0; w == 2; c == 1; m <= 100; n <= 40; rounds == 60; ref_mode == 0; })
+    if (!s.randomize() with { bad_pct == 0; w == 2; c == 1; m <= 100; n <= 40; rounds == 120; ref_mode == 0; })
       win_log::error("stream randomize failed");
     env.responder.modes = '{MODE_REJECTED, MODE_TRUE, MODE_TRUE, MODE_REJECTED, MODE_TRUE};
     env.configure(s);
     env.start_stream();
     env.knobs.commit_hold = 1;
-    env.queue_rounds(s, 0, 40, 0, 0);
+    env.queue_rounds(s, 0, 100, 0, 0);
     env.wait_cycles(4000);
     if (env.sb.model.slots_used() < SLOTS) win_log::error($sformatf("ring not full, %0d slots used", env.sb.model.slots_used()));
     env.knobs.commit_hold = 0;
@@ -163,12 +163,19 @@ class win_tests;
       env.knobs.res_gap_pct = 10;
       run(make(1), 1);
     end
+    // no answer at all: windows time out with rounds still arriving, then a stop with a job outstanding
     s = make(1);
+    if (!s.randomize() with { bad_pct == 0; w inside {[2:4]}; m <= 100; n <= 64; rounds inside {[40:80]};
+                               w * (n + m) + m + pad <= VARS_MAX; })
+      win_log::error("stream randomize failed");
     env.responder.default_mode = MODE_NONE;
-    env.configure(s, 32'h200, 2);
+    env.configure(s, 32'h200, 1);
     env.start_stream();
     env.queue_rounds(s, 0, s.rounds - 1, -1, 0);
-    env.wait_cycles(3000);
+    for (int guard = 0; guard < 400000 && !(env.sb.model.cnt_timeouts >= 2 && env.sb.model.phase == env.sb.model.PH_JOB);
+         guard++)
+      @(posedge ctl.clk);
+    if (env.sb.model.cnt_timeouts < 2) win_log::error("no timeouts before the stop");
     env.write_reg(REG_STOP, 1);
     env.wait_end();
     env.check_registers();
@@ -210,7 +217,7 @@ class win_tests;
 
   // m just above a multiple of 64 at the build's limits, every window against the bound
   task automatic wm5();
-    int sizes[$] = '{65, 129, CHECKS_MAX / W_MAX + 1 > M_ROUND_MAX ? M_ROUND_MAX : CHECKS_MAX / 2 + 1};
+    int sizes[$] = '{65, 129, M_ROUND_MAX - 63};
     foreach (sizes[k]) begin
       win_stream s = new();
       int m_value = sizes[k];
@@ -571,7 +578,7 @@ class win_model_check;
     expect_text(model.dec_response(cycle, 0), "submit response");
     step();
     expect_synd('{64'h04}, 24'h000603);
-    step(510);
+    step(509);
     if (model.writes.size() != 0) win_log::error("model self-test: abort one cycle early");
     step();
     expect_write(32'h1048, 3, 0);
