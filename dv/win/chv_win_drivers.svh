@@ -406,6 +406,12 @@ class win_responder;
   bit drain_all;
   bit silent;
 
+  int cov_mode;
+
+  covergroup mode_cg;
+    mode_cp: coverpoint cov_mode { bins mode[] = {[0:15]}; }
+  endgroup
+
   // frame as committed and the next window's first round, from the commit stream
   bit [N_FRAME_MAX-1:0] frame_seen;
   int next_t0;
@@ -417,6 +423,7 @@ class win_responder;
     this.res = res;
     this.ctl = ctl;
     this.knobs = knobs;
+    mode_cg = new();
   endfunction
 
   function void idle();
@@ -580,6 +587,8 @@ class win_responder;
     job.mode = next_mode();
     job.number = submits++;
     jobs_by_mode[job.mode]++;
+    cov_mode = job.mode;
+    mode_cg.sample();
     resp = 0;
     if (job.mode == MODE_SUBMIT_ERROR) begin
       resp = $urandom % 2 ? 2'b10 : 2'b11;

@@ -78,7 +78,7 @@ class win_scoreboard;
   int errors_before;
 
   // coverage samples
-  int cov_cause, cov_count, cov_stop_phase = -1, cov_start_code = -1, cov_mode;
+  int cov_cause, cov_count, cov_stop_phase = -1, cov_start_code = -1;
   bit cov_final, cov_bad, cov_corrected, cov_stop;
   int cov_m, cov_w, cov_c;
   bit cov_ref;
@@ -104,9 +104,6 @@ class win_scoreboard;
     stop_cp: coverpoint cov_stop_phase { bins phase[] = {[0:7]}; }
   endgroup
 
-  covergroup mode_cg;
-    mode_cp: coverpoint cov_mode { bins mode[] = {[0:15]}; }
-  endgroup
 
   function new(virtual win_ctl_if ctl, virtual win_axil_if axil, virtual win_dec_if dec, virtual win_stream_if round,
                virtual win_stream_if synd, virtual win_stream_if res, virtual win_stream_if commit);
@@ -121,7 +118,6 @@ class win_scoreboard;
     window_cg = new();
     stream_cg = new();
     event_cg = new();
-    mode_cg = new();
   endfunction
 
   function void reset_state();
@@ -243,17 +239,23 @@ class win_scoreboard;
       fail(model.round_beat(cycle, s.round_data, s.round_user, s.round_last));
       if (s.round_last) note($sformatf("round packet ends in cycle %0d, %s", cycle, model.round_ring ? "ring" : "dropped"));
     end
-    if (s.res_v && s.res_r) model.res_beat(cycle, s.res_data, s.res_user, s.res_last);
+    if (s.res_v && s.res_r) begin
+      if (!model.res_open) note($sformatf("result packet tag %h starts in cycle %0d: %h", s.res_user, cycle, s.res_data));
+      model.res_beat(cycle, s.res_data, s.res_user, s.res_last);
+    end
+    if (s.synd_v && synd_presented < 0) note($sformatf("syndrome beat %0d presented in cycle %0d, user %h", synd_index, cycle, s.synd_user));
     if ((s.dec_aw_v || s.dec_w_v) && !dec_open) begin
       dec_open = 1;
       if (!(s.dec_aw_v && s.dec_w_v)) fail($sformatf("m_axil AW and W not offered together in cycle %0d", cycle));
       if (s.dec_w_strb != 4'hf) fail($sformatf("m_axil WSTRB %h", s.dec_w_strb));
+      note($sformatf("m_axil write %h data %h presented in cycle %0d", s.dec_aw_addr, s.dec_w_data, cycle));
       fail(model.dec_write(cycle, s.dec_aw_addr, s.dec_w_data));
     end
     if (s.dec_aw_v && s.dec_aw_r) dec_aw_done = 1;
     if (s.dec_w_v && s.dec_w_r) dec_w_done = 1;
     if (s.dec_b_v && s.dec_b_r) begin
       if (!(dec_aw_done && dec_w_done)) fail($sformatf("m_axil response taken before the write in cycle %0d", cycle));
+      note($sformatf("m_axil response %0d in cycle %0d", s.dec_b_resp, cycle));
       fail(model.dec_response(cycle, s.dec_b_resp));
       dec_open = 0;
       dec_aw_done = 0;
@@ -396,7 +398,7 @@ class win_scoreboard;
   endfunction
 
   function bit settled();
-    return !model.busy() && !dec_open && synd_index == 0 && commit_index == 0 && model.state == ST_IDLE;
+    return !model.busy() && !dec_open && commit_index == 0 && model.state == ST_IDLE;
   endfunction
 endclass
 

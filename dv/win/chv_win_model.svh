@@ -184,8 +184,15 @@ class win_model;
     return used < 0 ? 0 : used;
   endfunction
 
+  // a packet whose job is dead may stay presented until a later submit, so only live ones count
+  function int live_synd();
+    int count = 0;
+    foreach (synd[k]) if (synd[k].dead < 0) count++;
+    return count;
+  endfunction
+
   function bit busy();
-    return phase != PH_WAIT || round_open || res_open || commits.size() > 0 || synd.size() > 0 ||
+    return phase != PH_WAIT || round_open || res_open || commits.size() > 0 || live_synd() > 0 ||
         writes.size() > 0 || state == ST_CHECK;
   endfunction
 

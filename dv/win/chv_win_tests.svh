@@ -71,7 +71,17 @@ class win_tests;
       env.knobs.res_gap_pct = win_knobs::pick(0, 40);
       env.knobs.beat_gap_pct = win_knobs::pick(0, 40);
       env.knobs.round_gap = win_knobs::pick(0, 20);
-      run(s, 0);
+      if ($urandom % 4 == 0) begin
+        // a stop at a random point of the stream
+        env.configure(s, 32'h100 * $urandom_range(0, 15));
+        env.start_stream();
+        env.queue_rounds(s);
+        env.wait_cycles(win_knobs::pick(1, 40 * s.rounds * s.round_beats() + 200));
+        env.write_reg(REG_STOP, $urandom, 0);
+        env.wait_end();
+        env.check_registers();
+        streams++;
+      end else run(s, 0);
       if ($urandom % 4 == 0) env.write_reg(REG_CNT_CLEAR, 1);
       if ($urandom % 3 == 0) env.write_reg(REG_IRQ_STATUS, $urandom);
     end
@@ -227,7 +237,9 @@ class win_tests;
       env.knobs.commit_ready_pct = 100;
       run(s, 0);
     end
-    if (env.sb.bound_checked == 0) win_log::error("no window checked against the cycle bound");
+    if (env.sb.bound_checked != env.sb.model.windows_done)
+      win_log::error($sformatf("%0d of %0d windows checked against the cycle bound", env.sb.bound_checked,
+                               env.sb.model.windows_done));
   endtask
 
   // bad rounds at every place in the window

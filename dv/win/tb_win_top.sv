@@ -187,9 +187,9 @@ module tb_win_top;
     win_log::info($sformatf("%0d windows checked against the cycle bound, least slack %0d (window %0d); decoder side: %0d submits, %0d aborts, %0d stray packets, %0d results",
                             env.sb.bound_checked, env.sb.least_slack, env.sb.least_slack_window, env.responder.submits,
                             env.responder.aborts, env.responder.strays, env.responder.sent_results));
-    win_log::info($sformatf("coverage: windows %0.1f %%, streams %0.1f %%, events %0.1f %%",
+    win_log::info($sformatf("coverage: windows %0.1f %%, streams %0.1f %%, events %0.1f %%, decoder answers %0.1f %%",
                             env.sb.window_cg.get_coverage(), env.sb.stream_cg.get_coverage(),
-                            env.sb.event_cg.get_coverage()));
+                            env.sb.event_cg.get_coverage(), env.responder.mode_cg.get_coverage()));
     if (win_log::errors == 0) begin
       $display("TEST PASSED %s", name);
       $finish;
