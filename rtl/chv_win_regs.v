@@ -574,6 +574,7 @@ module chv_win_regs (
   // read data
   wire [`CHV_WIN_STATE_W-1:0] status_state = idle ? `CHV_WIN_STATE_IDLE :
       (check_reg != CK_IDLE) ? `CHV_WIN_STATE_CHECK : seq_state;
+  // the ring is dropped when the stream ends, so an idle manager reports no slot in use
   wire [`CHV_WIN_SLOT_COUNT_W-1:0] slots_used = rounds_in[`CHV_WIN_SLOT_COUNT_W-1:0] -
       t0[`CHV_WIN_SLOT_COUNT_W-1:0];
 
@@ -607,7 +608,9 @@ module chv_win_regs (
           rd_data[2] = job_outstanding;
           rd_data[3] = last_received;
           rd_data[4] = build_busy;
-          rd_data[8+:`CHV_WIN_SLOT_COUNT_W] = slots_used;
+          if (seq_state != `CHV_WIN_STATE_IDLE) begin
+            rd_data[8+:`CHV_WIN_SLOT_COUNT_W] = slots_used;
+          end
           rd_data[23:16] = next_tag;
         end
         `CHV_WIN_REG_START_ERROR: begin
