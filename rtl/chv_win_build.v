@@ -1,0 +1,370 @@
+`include "chv_win_defs.vh"
+
+module chv_win_build (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [`CHV_WIN_M_W-1:0] cfg_m,
+    input wire [`CHV_WIN_W_W-1:0] cfg_w,
+    input wire                    stream_start,
+
+    input  wire                       build_start,
+    input  wire [`CHV_WIN_SLOT_W-1:0] build_slot,
+    input  wire [   `CHV_WIN_W_W-1:0] build_real,
+    input  wire [   `CHV_WIN_W_W-1:0] build_capture,
+    input  wire                       build_ref_only,
+    input  wire [ `CHV_WIN_TAG_W-1:0] build_tag,
+    output wire                       build_ready,
+    output wire                       build_done,
+    output wire                       build_busy,
+    input  wire                       job_dead,
+    input  wire [ `CHV_WIN_SLOTS-1:0] slot_bad,
+
+    /* verilator lint_off SYMRSVDWORD */
+    input  wire [`CHV_WIN_M_ROUND_MAX-1:0] reference,
+    /* verilator lint_on SYMRSVDWORD */
+    output wire [`CHV_WIN_M_ROUND_MAX-1:0] boundary,
+    input  wire                            boundary_toggle,
+    input  wire [      `CHV_WIN_CHK_W-1:0] boundary_index,
+
+    output wire                            ring_rd_en,
+    output wire [`CHV_WIN_RING_ADDR_W-1:0] ring_rd_addr,
+    input  wire [                    63:0] ring_rd_data,
+
+    output wire [                    63:0] m_axis_synd_tdata,
+    output wire [`CHV_WIN_SYND_USER_W-1:0] m_axis_synd_tuser,
+    output wire                            m_axis_synd_tlast,
+    output wire                            m_axis_synd_tvalid,
+    input  wire                            m_axis_synd_tready
+);
+
+  localparam M_MAX = `CHV_WIN_M_ROUND_MAX;
+  localparam M_W = `CHV_WIN_M_W;
+  localparam W_W = `CHV_WIN_W_W;
+  localparam SLOT_W = `CHV_WIN_SLOT_W;
+  localparam WORD_W = `CHV_WIN_WORD_W;
+  localparam TAG_W = `CHV_WIN_TAG_W;
+  localparam BITS_W = `CHV_WIN_BITS_W;
+  localparam BEAT_W = `CHV_WIN_BEAT_W;
+  localparam FILL_W = 8;
+
+  // packet settings
+  reg busy_reg;
+  reg ref_only_reg;
+  reg dead_reg;
+  reg [TAG_W-1:0] tag_reg;
+  reg [SLOT_W-1:0] slot_reg;
+  reg [W_W-1:0] real_reg;
+  reg [W_W-1:0] capture_reg;
+  reg [W_W-1:0] round_last_reg;
+  reg [WORD_W-1:0] word_last_reg;
+  reg [63:0] tail_mask_reg;
+  reg [6:0] tail_bits_reg;
+  reg [BITS_W-1:0] bits_reg;
+  reg [BEAT_W-1:0] beat_last_reg;
+
+  // read issue
+  reg issue_reg;
+  reg [W_W-1:0] round_reg;
+  reg [WORD_W-1:0] word_reg;
+
+  // ring data stage and its skid
+  reg s1_valid_reg;
+  reg s1_ram_reg;
+  reg s1_capture_reg;
+  reg s1_tail_reg;
+  reg s1_last_reg;
+  reg [WORD_W-1:0] s1_word_reg;
+  reg skid_valid_reg;
+  reg [63:0] skid_reg;
+
+  // events stage
+  reg s2_valid_reg;
+  reg s2_last_reg;
+  reg [6:0] s2_bits_reg;
+  reg [63:0] s2_events_reg;
+
+  // packer and output beat
+  reg [127:0] pack_reg;
+  reg [FILL_W-1:0] fill_reg;
+  reg last_in_reg;
+  reg out_valid_reg;
+  reg out_last_reg;
+  reg [63:0] out_data_reg;
+  reg [BEAT_W-1:0] beat_reg;
+  reg loaded_all_reg;
+  reg done_reg;
+
+  reg [M_MAX-1:0] prev_reg;
+  reg [M_MAX-1:0] boundary_reg;
+
+  // packet geometry at the start
+  wire [M_W-1:0] m_less = cfg_m - 1'b1;
+  wire [WORD_W-1:0] start_word_last = m_less[WORD_W+5:6];
+  wire [BITS_W-1:0] start_bits = cfg_w * cfg_m;
+  wire [BITS_W-1:0] start_bits_less = start_bits - 1'b1;
+  wire [BEAT_W-1:0] start_beat_last = start_bits_less[BEAT_W+5:6];
+  wire tail_full = (cfg_m[5:0] == 6'd0);
+  wire unused_geometry = ^{
+      m_less[M_W-1:WORD_W+6], m_less[5:0], start_bits_less[BITS_W-1:BEAT_W+6], start_bits_less[5:0]
+  };
+
+  // the job died, the ring is no longer read for this packet
+  wire dead_now = busy_reg && !ref_only_reg && (dead_reg || job_dead);
+
+  // packer and output
+  wire out_free = !out_valid_reg || m_axis_synd_tready;
+  wire out_take = out_valid_reg && m_axis_synd_tready;
+  wire fill_full = (fill_reg >= 8'd64);
+  wire beat_ready = fill_full || (last_in_reg && fill_reg != 8'd0);
+  wire emit_live = busy_reg && !dead_now && out_free && !loaded_all_reg && beat_ready;
+  wire emit_dead = dead_now && out_free && !loaded_all_reg;
+  wire emit = emit_live || emit_dead;
+
+  wire [FILL_W-1:0] fill_after = !emit_live ? fill_reg : fill_full ? fill_reg - 8'd64 : 8'd0;
+  wire [127:0] pack_after = emit_live ? {64'd0, pack_reg[127:64]} : pack_reg;
+  wire pack_accept = s2_valid_reg && (fill_after <= 8'd64);
+  wire [127:0] pack_in = {64'd0, s2_events_reg} << fill_after;
+
+  // the pipeline moves as a whole when the events stage can drain
+  wire advance = !s2_valid_reg || pack_accept;
+
+  // read issue
+  wire [SLOT_W-1:0] issue_slot = slot_reg + {{(SLOT_W - W_W) {1'b0}}, round_reg};
+  wire issue_word_last = (word_reg == word_last_reg);
+  wire issue_last = issue_word_last && (round_reg == round_last_reg);
+  wire issue_real = (round_reg < real_reg) && !slot_bad[issue_slot];
+  wire issue = issue_reg && advance && !dead_now;
+  wire read = issue && issue_real;
+
+  // events of the word in the data stage
+  wire [63:0] ram_word = skid_valid_reg ? skid_reg : ring_rd_data;
+  wire [63:0] prev_word = prev_reg[{s1_word_reg, 6'd0}+:64];
+  wire [63:0] raw_word = s1_ram_reg ? ram_word : prev_word;
+  wire [63:0] events_word = (raw_word ^ prev_word) & (s1_tail_reg ? tail_mask_reg : {64{1'b1}});
+  wire s1_move = s1_valid_reg && advance && !dead_now;
+  wire capture_en = s1_move && s1_capture_reg;
+
+  // packet control
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      busy_reg       <= 1'b0;
+      ref_only_reg   <= 1'b0;
+      dead_reg       <= 1'b0;
+      tag_reg        <= {TAG_W{1'b0}};
+      slot_reg       <= {SLOT_W{1'b0}};
+      real_reg       <= {W_W{1'b0}};
+      capture_reg    <= {W_W{1'b0}};
+      round_last_reg <= {W_W{1'b0}};
+      word_last_reg  <= {WORD_W{1'b0}};
+      tail_mask_reg  <= {64{1'b0}};
+      tail_bits_reg  <= 7'd0;
+      bits_reg       <= {BITS_W{1'b0}};
+      beat_last_reg  <= {BEAT_W{1'b0}};
+      done_reg       <= 1'b0;
+    end else begin
+      done_reg <= 1'b0;
+      if (build_start) begin
+        busy_reg       <= 1'b1;
+        ref_only_reg   <= build_ref_only;
+        dead_reg       <= job_dead && !build_ref_only;
+        tag_reg        <= build_tag;
+        slot_reg       <= build_slot;
+        real_reg       <= build_ref_only ? {{(W_W - 1) {1'b0}}, 1'b1} : build_real;
+        capture_reg    <= build_ref_only ? {W_W{1'b0}} : build_capture;
+        round_last_reg <= build_ref_only ? {W_W{1'b0}} : cfg_w - 1'b1;
+        word_last_reg  <= start_word_last;
+        tail_mask_reg  <= tail_full ? {64{1'b1}} : ~({64{1'b1}} << cfg_m[5:0]);
+        tail_bits_reg  <= tail_full ? 7'd64 : {1'b0, cfg_m[5:0]};
+        bits_reg       <= start_bits;
+        beat_last_reg  <= start_beat_last;
+      end else begin
+        if (dead_now) begin
+          dead_reg <= 1'b1;
+        end
+        if (ref_only_reg && s1_move && s1_last_reg) begin
+          busy_reg <= 1'b0;
+          done_reg <= 1'b1;
+        end
+        if (out_take && out_last_reg) begin
+          busy_reg <= 1'b0;
+          done_reg <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // read issue, one word a cycle, each round from its first word
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      issue_reg <= 1'b0;
+      round_reg <= {W_W{1'b0}};
+      word_reg  <= {WORD_W{1'b0}};
+    end else if (build_start) begin
+      issue_reg <= 1'b1;
+      round_reg <= {W_W{1'b0}};
+      word_reg  <= {WORD_W{1'b0}};
+    end else if (dead_now) begin
+      issue_reg <= 1'b0;
+    end else if (issue) begin
+      if (issue_word_last) begin
+        word_reg  <= {WORD_W{1'b0}};
+        round_reg <= round_reg + 1'b1;
+        issue_reg <= !issue_last;
+      end else begin
+        word_reg <= word_reg + 1'b1;
+      end
+    end
+  end
+
+  // ring data stage
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid_reg   <= 1'b0;
+      s1_ram_reg     <= 1'b0;
+      s1_capture_reg <= 1'b0;
+      s1_tail_reg    <= 1'b0;
+      s1_last_reg    <= 1'b0;
+      s1_word_reg    <= {WORD_W{1'b0}};
+      skid_valid_reg <= 1'b0;
+    end else if (dead_now || build_start) begin
+      s1_valid_reg   <= 1'b0;
+      skid_valid_reg <= 1'b0;
+    end else if (advance) begin
+      s1_valid_reg   <= issue;
+      s1_ram_reg     <= read;
+      s1_capture_reg <= (round_reg == capture_reg);
+      s1_tail_reg    <= issue_word_last;
+      s1_last_reg    <= issue_last;
+      s1_word_reg    <= word_reg;
+      skid_valid_reg <= 1'b0;
+    end else if (s1_valid_reg && s1_ram_reg && !skid_valid_reg) begin
+      skid_valid_reg <= 1'b1;
+    end
+  end
+
+  // the read data of a held word is kept here because the ring returns it for one cycle only
+  always @(posedge clk) begin
+    if (!advance && !skid_valid_reg) begin
+      skid_reg <= ring_rd_data;
+    end
+  end
+
+  // events stage
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s2_valid_reg <= 1'b0;
+      s2_last_reg  <= 1'b0;
+      s2_bits_reg  <= 7'd0;
+    end else if (dead_now || build_start) begin
+      s2_valid_reg <= 1'b0;
+    end else if (advance) begin
+      s2_valid_reg <= s1_valid_reg && !ref_only_reg;
+      s2_last_reg  <= s1_last_reg;
+      s2_bits_reg  <= s1_tail_reg ? tail_bits_reg : 7'd64;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s1_move) begin
+      s2_events_reg <= events_word;
+    end
+  end
+
+  // previous round and boundary
+  reg [M_MAX-1:0] prev_next;
+  reg [M_MAX-1:0] boundary_next;
+
+  always @* begin
+    prev_next = prev_reg;
+    boundary_next = boundary_reg;
+    if (s1_move) begin
+      prev_next[{s1_word_reg, 6'd0}+:64] = raw_word;
+    end
+    if (capture_en) begin
+      boundary_next[{s1_word_reg, 6'd0}+:64] = raw_word;
+    end
+    if (boundary_toggle) begin
+      boundary_next[boundary_index] = !boundary_next[boundary_index];
+    end
+  end
+
+  // the reference load starts from zero, so a bad reference round leaves a zero reference
+  always @(posedge clk) begin
+    if (build_start) begin
+      prev_reg <= build_ref_only ? {M_MAX{1'b0}} : reference;
+    end else begin
+      prev_reg <= prev_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || stream_start) begin
+      boundary_reg <= {M_MAX{1'b0}};
+    end else begin
+      boundary_reg <= boundary_next;
+    end
+  end
+
+  // packer
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pack_reg    <= 128'd0;
+      fill_reg    <= {FILL_W{1'b0}};
+      last_in_reg <= 1'b0;
+    end else if (dead_now || build_start) begin
+      pack_reg    <= 128'd0;
+      fill_reg    <= {FILL_W{1'b0}};
+      last_in_reg <= 1'b0;
+    end else if (pack_accept) begin
+      pack_reg    <= pack_after | pack_in;
+      fill_reg    <= fill_after + {1'b0, s2_bits_reg};
+      last_in_reg <= last_in_reg || s2_last_reg;
+    end else begin
+      pack_reg <= pack_after;
+      fill_reg <= fill_after;
+    end
+  end
+
+  // output beat
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid_reg  <= 1'b0;
+      out_last_reg   <= 1'b0;
+      out_data_reg   <= 64'd0;
+      beat_reg       <= {BEAT_W{1'b0}};
+      loaded_all_reg <= 1'b0;
+    end else begin
+      if (build_start) begin
+        beat_reg       <= {BEAT_W{1'b0}};
+        loaded_all_reg <= 1'b0;
+      end else if (emit) begin
+        beat_reg       <= beat_reg + 1'b1;
+        loaded_all_reg <= (beat_reg == beat_last_reg);
+      end
+
+      if (emit) begin
+        out_valid_reg <= 1'b1;
+        out_last_reg  <= (beat_reg == beat_last_reg);
+        out_data_reg  <= emit_dead ? 64'd0 : pack_reg[63:0];
+      end else if (out_take) begin
+        out_valid_reg <= 1'b0;
+        out_last_reg  <= 1'b0;
+      end
+    end
+  end
+
+  assign build_ready = !busy_reg;
+  assign build_done = done_reg;
+  assign build_busy = busy_reg && !ref_only_reg;
+  assign boundary = boundary_reg;
+
+  assign ring_rd_en = read;
+  assign ring_rd_addr = {issue_slot, word_reg};
+
+  assign m_axis_synd_tdata = out_data_reg;
+  assign m_axis_synd_tuser = {bits_reg, tag_reg};
+  assign m_axis_synd_tlast = out_last_reg;
+  assign m_axis_synd_tvalid = out_valid_reg;
+
+endmodule
