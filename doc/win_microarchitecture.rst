@@ -171,9 +171,9 @@ Signal                From, to             Meaning
                                            with zero beats
 ``reference``         commit, build        ``M_ROUND_MAX`` bits
 ``boundary``          build, commit        ``M_ROUND_MAX`` bits
-``ring_rd_en``,       build, top           ring read port
-``ring_rd_addr``,
-``ring_rd_data``
+``ring_rd_en``,       build, top           ring read port, enable and address
+``ring_rd_addr``,                          combinational (the enable follows
+``ring_rd_data``                           the packer stall)
 ====================  ===================  ====================================
 
 The build reads one ring word a cycle, round after round, each round starting
