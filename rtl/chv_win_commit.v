@@ -65,8 +65,6 @@ module chv_win_commit (
   reg final_reg;
   reg [BEAT_W-1:0] word_reg;
   reg [BEAT_W-1:0] word_last_reg;
-  reg [N_W-7:0] full_words_reg;
-  reg [5:0] tail_bits_reg;
   reg done_reg;
 
   // header beats
@@ -96,14 +94,11 @@ module chv_win_commit (
     header1[`CHV_WIN_HDR_BEST_U_LSB+:`CHV_WIN_BEST_U_W] = cmt_best_u;
   end
 
-  // update words, zero at or above n and for a failed window
+  // update words, zero for a failed window. Bits at or above n are never toggled, because the
+  // start check holds every data index below n.
   wire [N_W-1:0] n_less = cfg_n - 1'b1;
   wire unused_n_bits = ^{n_less[N_W-1:BEAT_W+6], n_less[5:0]};
-  wire [N_W-7:0] word_wide = {{(N_W - 6 - BEAT_W) {1'b0}}, word_reg};
-  wire [63:0] tail_mask = ~({64{1'b1}} << tail_bits_reg);
-  wire [63:0] word_mask = (word_wide < full_words_reg) ? {64{1'b1}} :
-      (word_wide == full_words_reg) ? tail_mask : 64'd0;
-  wire [63:0] update_word = update_reg[{word_reg, 6'd0}+:64] & word_mask & {64{corrected_reg}};
+  wire [63:0] update_word = update_reg[{word_reg, 6'd0}+:64] & {64{corrected_reg}};
 
   // packet
   wire out_take = out_valid_reg && m_axis_commit_tready;
@@ -122,8 +117,6 @@ module chv_win_commit (
       final_reg       <= 1'b0;
       word_reg        <= {BEAT_W{1'b0}};
       word_last_reg   <= {BEAT_W{1'b0}};
-      full_words_reg  <= {(N_W - 6) {1'b0}};
-      tail_bits_reg   <= 6'd0;
       done_reg        <= 1'b0;
     end else begin
       done_reg <= packet_end;
@@ -139,8 +132,6 @@ module chv_win_commit (
         final_reg       <= cmt_final;
         word_reg        <= {BEAT_W{1'b0}};
         word_last_reg   <= n_less[BEAT_W+5:6];
-        full_words_reg  <= cfg_n[N_W-1:6];
-        tail_bits_reg   <= cfg_n[5:0];
       end else if (out_take) begin
         if (out_last_reg) begin
           out_valid_reg <= 1'b0;

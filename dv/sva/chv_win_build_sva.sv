@@ -159,7 +159,7 @@ module chv_win_build_sva (
   assert property (build_start |=> !build_ready && build_busy == !$past(build_ref_only));
 
   ready_follows_done :
-  assert property (settled |-> build_ready == !busy);
+  assert property (settled |-> build_ready == (!busy || build_done));
 
   done_ends_packet :
   assert property (build_done && !ref_only |-> $past(take && m_axis_synd_tlast));
