@@ -423,13 +423,6 @@ module chv_win_regs (
       refused_reg <= 1'b0;
       decode_reg  <= 1'b0;
 
-      // a start while busy is refused at once
-      if (wr_start && !idle) begin
-        refused_reg <= 1'b1;
-        start_code_reg <= `CHV_WIN_ERR_BUSY;
-        start_entry_reg <= {ENTRY_W{1'b0}};
-      end
-
       case (check_reg)
         CK_IDLE: begin
           if (wr_start && idle) begin
@@ -486,6 +479,13 @@ module chv_win_regs (
           start_code_reg <= `CHV_WIN_ERR_NONE;
           start_entry_reg <= {ENTRY_W{1'b0}};
         end
+      end
+
+      // a start while busy is refused at once, and is the last request when a check ends with it
+      if (wr_start && !idle) begin
+        refused_reg <= 1'b1;
+        start_code_reg <= `CHV_WIN_ERR_BUSY;
+        start_entry_reg <= {ENTRY_W{1'b0}};
       end
     end
   end
