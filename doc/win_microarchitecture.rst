@@ -192,6 +192,12 @@ the remaining beats of the packet as zeros. ``build_ready`` stays low until
 that packet has ended, so a held packet holds back the next window's packet
 but not its submit.
 
+A reference load is accepted while a dead packet of an earlier stream is
+still presented, because in reference mode the decoder takes that packet only
+after the next submit, which follows the load. The load uses the read
+pipeline alone and ignores ``job_dead``. The end of the dead packet during a
+load gives no ``build_done``, so that ``build_done`` reports the load.
+
 Result and scatter
 ~~~~~~~~~~~~~~~~~~
 
@@ -254,8 +260,9 @@ Signal                From, to             Meaning
 ``cmt_best_u``
 ``ref_load``          seq, commit          reference takes the boundary
                                            (reference round)
-``cmt_done``          commit, seq, regs    last beat sent, with ``cmt_failed``
-                                           and ``cmt_final_sent`` for the
+``cmt_done``          commit, seq, regs    combinational: the last beat's
+                                           transfer, with ``cmt_failed`` and
+                                           ``cmt_final_sent`` for the
                                            interrupt and counters
 ``frame_word_index``  regs, commit         frame word read by the host
 ``frame_word``        commit, regs         combinational, 32 bits

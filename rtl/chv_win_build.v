@@ -48,11 +48,16 @@ module chv_win_build (
   localparam BEAT_W = `CHV_WIN_BEAT_W;
   localparam FILL_W = 8;
 
-  // packet settings
-  reg busy_reg;
-  reg ref_only_reg;
+  // packet side
+  reg packet_reg;
   reg dead_reg;
   reg [TAG_W-1:0] tag_reg;
+  reg [BITS_W-1:0] bits_reg;
+  reg [BEAT_W-1:0] beat_last_reg;
+
+  // read side
+  reg reading_reg;
+  reg ref_only_reg;
   reg [SLOT_W-1:0] slot_reg;
   reg [W_W-1:0] real_reg;
   reg [W_W-1:0] capture_reg;
@@ -60,8 +65,6 @@ module chv_win_build (
   reg [WORD_W-1:0] word_last_reg;
   reg [63:0] tail_mask_reg;
   reg [6:0] tail_bits_reg;
-  reg [BITS_W-1:0] bits_reg;
-  reg [BEAT_W-1:0] beat_last_reg;
 
   // read issue
   reg issue_reg;
@@ -109,15 +112,17 @@ module chv_win_build (
       m_less[M_W-1:WORD_W+6], m_less[5:0], start_bits_less[BITS_W-1:BEAT_W+6], start_bits_less[5:0]
   };
 
-  // the job died, the ring is no longer read for this packet
-  wire dead_now = busy_reg && !ref_only_reg && (dead_reg || job_dead);
+  // the job died, so the ring is no longer read for this packet. A reference load can run while a
+  // dead packet of the last stream is still presented, and is never stopped by it.
+  wire dead_now = packet_reg && (dead_reg || job_dead);
+  wire kill = dead_now && !ref_only_reg;
 
   // packer and output
   wire out_free = !out_valid_reg || m_axis_synd_tready;
   wire out_take = out_valid_reg && m_axis_synd_tready;
   wire fill_full = (fill_reg >= 8'd64);
   wire beat_ready = fill_full || (last_in_reg && fill_reg != 8'd0);
-  wire emit_live = busy_reg && !dead_now && out_free && !loaded_all_reg && beat_ready;
+  wire emit_live = packet_reg && !dead_now && out_free && !loaded_all_reg && beat_ready;
   wire emit_dead = dead_now && out_free && !loaded_all_reg;
   wire emit = emit_live || emit_dead;
 
@@ -134,7 +139,7 @@ module chv_win_build (
   wire issue_word_last = (word_reg == word_last_reg);
   wire issue_last = issue_word_last && (round_reg == round_last_reg);
   wire issue_real = (round_reg < real_reg) && !slot_bad[issue_slot];
-  wire issue = issue_reg && advance && !dead_now;
+  wire issue = issue_reg && advance && !kill;
   wire read = issue && issue_real;
 
   // events of the word in the data stage
@@ -142,16 +147,52 @@ module chv_win_build (
   wire [63:0] prev_word = prev_reg[{s1_word_reg, 6'd0}+:64];
   wire [63:0] raw_word = s1_ram_reg ? ram_word : prev_word;
   wire [63:0] events_word = (raw_word ^ prev_word) & (s1_tail_reg ? tail_mask_reg : {64{1'b1}});
-  wire s1_move = s1_valid_reg && advance && !dead_now;
+  wire s1_move = s1_valid_reg && advance && !kill;
   wire capture_en = s1_move && s1_capture_reg;
 
-  // packet control
+  // packet side
+  wire packet_start = build_start && !build_ref_only;
+  wire packet_end = out_take && out_last_reg;
+  wire load_end = ref_only_reg && s1_move && s1_last_reg;
+  wire load_active = (reading_reg && ref_only_reg) || (build_start && build_ref_only);
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      busy_reg       <= 1'b0;
+      packet_reg    <= 1'b0;
+      dead_reg      <= 1'b0;
+      tag_reg       <= {TAG_W{1'b0}};
+      bits_reg      <= {BITS_W{1'b0}};
+      beat_last_reg <= {BEAT_W{1'b0}};
+    end else if (packet_start) begin
+      packet_reg    <= 1'b1;
+      dead_reg      <= job_dead;
+      tag_reg       <= build_tag;
+      bits_reg      <= start_bits;
+      beat_last_reg <= start_beat_last;
+    end else begin
+      if (dead_now) begin
+        dead_reg <= 1'b1;
+      end
+      if (packet_end) begin
+        packet_reg <= 1'b0;
+      end
+    end
+  end
+
+  // the end of a dead packet during a reference load is not reported, so that done means the load
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      done_reg <= 1'b0;
+    end else begin
+      done_reg <= load_end || (packet_end && !load_active);
+    end
+  end
+
+  // read side
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reading_reg    <= 1'b0;
       ref_only_reg   <= 1'b0;
-      dead_reg       <= 1'b0;
-      tag_reg        <= {TAG_W{1'b0}};
       slot_reg       <= {SLOT_W{1'b0}};
       real_reg       <= {W_W{1'b0}};
       capture_reg    <= {W_W{1'b0}};
@@ -159,38 +200,18 @@ module chv_win_build (
       word_last_reg  <= {WORD_W{1'b0}};
       tail_mask_reg  <= {64{1'b0}};
       tail_bits_reg  <= 7'd0;
-      bits_reg       <= {BITS_W{1'b0}};
-      beat_last_reg  <= {BEAT_W{1'b0}};
-      done_reg       <= 1'b0;
-    end else begin
-      done_reg <= 1'b0;
-      if (build_start) begin
-        busy_reg       <= 1'b1;
-        ref_only_reg   <= build_ref_only;
-        dead_reg       <= job_dead && !build_ref_only;
-        tag_reg        <= build_tag;
-        slot_reg       <= build_slot;
-        real_reg       <= build_ref_only ? {{(W_W - 1) {1'b0}}, 1'b1} : build_real;
-        capture_reg    <= build_ref_only ? {W_W{1'b0}} : build_capture;
-        round_last_reg <= build_ref_only ? {W_W{1'b0}} : cfg_w - 1'b1;
-        word_last_reg  <= start_word_last;
-        tail_mask_reg  <= tail_full ? {64{1'b1}} : ~({64{1'b1}} << cfg_m[5:0]);
-        tail_bits_reg  <= tail_full ? 7'd64 : {1'b0, cfg_m[5:0]};
-        bits_reg       <= start_bits;
-        beat_last_reg  <= start_beat_last;
-      end else begin
-        if (dead_now) begin
-          dead_reg <= 1'b1;
-        end
-        if (ref_only_reg && s1_move && s1_last_reg) begin
-          busy_reg <= 1'b0;
-          done_reg <= 1'b1;
-        end
-        if (out_take && out_last_reg) begin
-          busy_reg <= 1'b0;
-          done_reg <= 1'b1;
-        end
-      end
+    end else if (build_start) begin
+      reading_reg    <= 1'b1;
+      ref_only_reg   <= build_ref_only;
+      slot_reg       <= build_slot;
+      real_reg       <= build_ref_only ? {{(W_W - 1) {1'b0}}, 1'b1} : build_real;
+      capture_reg    <= build_ref_only ? {W_W{1'b0}} : build_capture;
+      round_last_reg <= build_ref_only ? {W_W{1'b0}} : cfg_w - 1'b1;
+      word_last_reg  <= start_word_last;
+      tail_mask_reg  <= tail_full ? {64{1'b1}} : ~({64{1'b1}} << cfg_m[5:0]);
+      tail_bits_reg  <= tail_full ? 7'd64 : {1'b0, cfg_m[5:0]};
+    end else if (kill || (s1_move && s1_last_reg)) begin
+      reading_reg <= 1'b0;
     end
   end
 
@@ -204,7 +225,7 @@ module chv_win_build (
       issue_reg <= 1'b1;
       round_reg <= {W_W{1'b0}};
       word_reg  <= {WORD_W{1'b0}};
-    end else if (dead_now) begin
+    end else if (kill) begin
       issue_reg <= 1'b0;
     end else if (issue) begin
       if (issue_word_last) begin
@@ -227,7 +248,7 @@ module chv_win_build (
       s1_last_reg    <= 1'b0;
       s1_word_reg    <= {WORD_W{1'b0}};
       skid_valid_reg <= 1'b0;
-    end else if (dead_now || build_start) begin
+    end else if (kill || build_start) begin
       s1_valid_reg   <= 1'b0;
       skid_valid_reg <= 1'b0;
     end else if (advance) begin
@@ -256,7 +277,7 @@ module chv_win_build (
       s2_valid_reg <= 1'b0;
       s2_last_reg  <= 1'b0;
       s2_bits_reg  <= 7'd0;
-    end else if (dead_now || build_start) begin
+    end else if (kill || build_start) begin
       s2_valid_reg <= 1'b0;
     end else if (advance) begin
       s2_valid_reg <= s1_valid_reg && !ref_only_reg;
@@ -312,7 +333,7 @@ module chv_win_build (
       pack_reg    <= 128'd0;
       fill_reg    <= {FILL_W{1'b0}};
       last_in_reg <= 1'b0;
-    end else if (dead_now || build_start) begin
+    end else if (dead_now || packet_start) begin
       pack_reg    <= 128'd0;
       fill_reg    <= {FILL_W{1'b0}};
       last_in_reg <= 1'b0;
@@ -335,7 +356,7 @@ module chv_win_build (
       beat_reg       <= {BEAT_W{1'b0}};
       loaded_all_reg <= 1'b0;
     end else begin
-      if (build_start) begin
+      if (packet_start) begin
         beat_reg       <= {BEAT_W{1'b0}};
         loaded_all_reg <= 1'b0;
       end else if (emit) begin
@@ -354,9 +375,9 @@ module chv_win_build (
     end
   end
 
-  assign build_ready = !busy_reg;
+  assign build_ready = !packet_reg && !reading_reg;
   assign build_done = done_reg;
-  assign build_busy = busy_reg && !ref_only_reg;
+  assign build_busy = packet_reg;
   assign boundary = boundary_reg;
 
   assign ring_rd_en = read;

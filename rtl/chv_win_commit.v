@@ -65,7 +65,6 @@ module chv_win_commit (
   reg final_reg;
   reg [BEAT_W-1:0] word_reg;
   reg [BEAT_W-1:0] word_last_reg;
-  reg done_reg;
 
   // header beats
   wire failure = (cmt_cause != `CHV_WIN_CAUSE_NONE);
@@ -117,9 +116,7 @@ module chv_win_commit (
       final_reg       <= 1'b0;
       word_reg        <= {BEAT_W{1'b0}};
       word_last_reg   <= {BEAT_W{1'b0}};
-      done_reg        <= 1'b0;
     end else begin
-      done_reg <= packet_end;
       if (cmt_req) begin
         out_valid_reg   <= 1'b1;
         out_last_reg    <= 1'b0;
@@ -177,9 +174,9 @@ module chv_win_commit (
     end
   end
 
-  assign cmt_done = done_reg;
-  assign cmt_failed = done_reg && failed_reg;
-  assign cmt_final_sent = done_reg && final_reg;
+  assign cmt_done = packet_end;
+  assign cmt_failed = packet_end && failed_reg;
+  assign cmt_final_sent = packet_end && final_reg;
   assign reference = reference_reg;
   assign frame_word = frame_reg[{frame_word_index, 5'd0}+:32];
 

@@ -59,27 +59,29 @@ module chv_win_build_sva (
 
   wire take = m_axis_synd_tvalid && m_axis_synd_tready;
 
-  // packet settings, latched at the start
-  logic busy;
-  logic ref_only;
+  // packet side: from a packet's start to its last beat
+  logic packet;
   logic dead;
   logic [TAG_W-1:0] tag;
+  logic [31:0] bits;
+  logic [31:0] beats;
+  logic [31:0] beats_sent;
+
+  // read side: from any start to its done, a reference load included
+  logic load;
   logic [SLOT_W-1:0] slot0;
   logic [31:0] real_rounds;
   logic [31:0] rounds;
   logic [31:0] capture;
   logic [31:0] words;
-  logic [31:0] bits;
-  logic [31:0] beats;
   logic [31:0] good_reads;
   logic [31:0] reads;
-  logic [31:0] beats_sent;
   logic [31:0] moves;
   logic [31:0] captures;
   logic [31:0] last_read;
   logic started;
 
-  wire dead_now = busy && !ref_only && (dead || job_dead);
+  wire dead_now = packet && (dead || job_dead);
   wire [SLOT_W-1:0] read_slot = ring_rd_addr[WORD_W+:SLOT_W];
   wire [WORD_W-1:0] read_word = ring_rd_addr[WORD_W-1:0];
   wire [SLOT_W-1:0] read_round6 = read_slot - slot0;
@@ -98,46 +100,57 @@ module chv_win_build_sva (
 
   wire [31:0] start_words = (32'(cfg_m) + 32'd63) / 32'd64;
   wire [31:0] start_real = build_ref_only ? 32'd1 : 32'(build_real);
+  wire packet_start = build_start && !build_ref_only;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      busy <= 1'b0;
-      ref_only <= 1'b0;
+      packet <= 1'b0;
       dead <= 1'b0;
-      reads <= 32'd0;
       beats_sent <= 32'd0;
+    end else if (packet_start) begin
+      packet <= 1'b1;
+      dead <= job_dead;
+      tag <= build_tag;
+      bits <= 32'(cfg_w) * 32'(cfg_m);
+      beats <= (32'(cfg_w) * 32'(cfg_m) + 32'd63) / 32'd64;
+      beats_sent <= 32'd0;
+    end else begin
+      if (dead_now) begin
+        dead <= 1'b1;
+      end
+      if (take) begin
+        beats_sent <= beats_sent + 32'd1;
+      end
+      if (take && m_axis_synd_tlast) begin
+        packet <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      load <= 1'b0;
+      reads <= 32'd0;
       moves <= 32'd0;
       captures <= 32'd0;
       started <= 1'b0;
     end else if (build_start) begin
-      busy <= 1'b1;
-      ref_only <= build_ref_only;
-      dead <= job_dead && !build_ref_only;
-      tag <= build_tag;
+      load <= build_ref_only;
       slot0 <= build_slot;
       real_rounds <= start_real;
       rounds <= build_ref_only ? 32'd1 : 32'(cfg_w);
       capture <= build_ref_only ? 32'd0 : 32'(build_capture);
       words <= start_words;
-      bits <= 32'(cfg_w) * 32'(cfg_m);
-      beats <= (32'(cfg_w) * 32'(cfg_m) + 32'd63) / 32'd64;
       good_reads <= good_rounds(slot_bad, build_slot, int'(start_real)) * start_words;
       reads <= 32'd0;
-      beats_sent <= 32'd0;
       moves <= 32'd0;
       captures <= 32'd0;
       started <= 1'b0;
     end else begin
-      if (dead_now) begin
-        dead <= 1'b1;
-      end
       if (ring_rd_en) begin
         reads <= reads + 32'd1;
         last_read <= read_order;
         started <= 1'b1;
-      end
-      if (take) begin
-        beats_sent <= beats_sent + 32'd1;
       end
       if (s1_move) begin
         moves <= moves + 32'd1;
@@ -145,27 +158,36 @@ module chv_win_build_sva (
       if (capture_en) begin
         captures <= captures + 32'd1;
       end
-      if (build_done) begin
-        busy <= 1'b0;
+      if (build_done && load) begin
+        load <= 1'b0;
       end
     end
   end
 
-  // start and done
+  // start and done. A reference load may start while a dead packet is still presented.
   start_when_ready :
-  assert property (build_start |-> build_ready);
+  assert property (build_start |-> build_ready || build_ref_only && !load && dead_now);
 
   busy_after_start :
-  assert property (build_start |=> !build_ready && build_busy == !$past(build_ref_only));
+  assert property (build_start |=> !build_ready);
 
-  ready_follows_done :
-  assert property (settled |-> build_ready == (!busy || build_done));
+  busy_is_packet :
+  assert property (settled |-> build_busy == packet);
+
+  ready_when_idle :
+  assert property (settled && !packet && !load |-> build_ready);
+
+  not_ready_in_packet :
+  assert property (packet |-> !build_ready);
 
   done_ends_packet :
-  assert property (build_done && !ref_only |-> $past(take && m_axis_synd_tlast));
+  assert property (build_done && !load |-> $past(take && m_axis_synd_tlast));
 
   done_of_reference_load :
-  assert property (build_done && ref_only |-> moves == words && captures == words);
+  assert property (build_done && load |-> moves == words && captures == words);
+
+  load_done_once :
+  assert property (build_done && load |=> build_ready || packet);
 
   // m_axis_synd rules
   valid_held :
@@ -178,7 +200,7 @@ module chv_win_build_sva (
   ));
 
   valid_only_for_packet :
-  assert property (m_axis_synd_tvalid |-> busy && !ref_only);
+  assert property (m_axis_synd_tvalid |-> packet);
 
   user_of_packet :
   assert property (m_axis_synd_tvalid |-> m_axis_synd_tuser == {bits[15:0], tag});
@@ -202,10 +224,10 @@ module chv_win_build_sva (
 
   // ring reads
   no_read_when_idle :
-  assert property (ring_rd_en |-> busy);
+  assert property (ring_rd_en |-> !build_ready);
 
   no_read_after_dead :
-  assert property (ring_rd_en |-> !dead_now);
+  assert property (ring_rd_en && !load |-> !dead_now);
 
   read_of_real_round :
   assert property (ring_rd_en |-> 32'(read_round6) < real_rounds && 32'(read_word) < words);
@@ -217,19 +239,19 @@ module chv_win_build_sva (
   assert property (ring_rd_en && started |-> read_order > last_read);
 
   all_reads_of_live_packet :
-  assert property (build_done && !dead |-> reads == good_reads);
+  assert property (build_done && (load || !dead) |-> reads == good_reads);
 
   // boundary capture only from window round build_capture
   wire [31:0] move_round = moves / words;
 
   capture_of_capture_round :
-  assert property (capture_en |-> s1_move && move_round == capture && !dead_now);
+  assert property (capture_en |-> s1_move && move_round == capture && (load || !dead_now));
 
   capture_of_whole_round :
-  assert property (build_done && !dead |-> captures == words);
+  assert property (build_done && (load || !dead) |-> captures == words);
 
   moves_of_live_packet :
-  assert property (build_done && !dead |-> moves == rounds * words);
+  assert property (build_done && (load || !dead) |-> moves == rounds * words);
 
   boundary_held :
   assert property (settled && !capture_en && !boundary_toggle && !stream_start |=> $stable(

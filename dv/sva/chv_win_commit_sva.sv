@@ -209,9 +209,9 @@ module chv_win_commit_sva (
   frame_word_select :
   assert property (frame_word == frame_reg[32*frame_word_index+:32]);
 
-  // done, one cycle after the last beat
-  done_after_last_beat :
-  assert property (settled |-> cmt_done == $past(packet_end));
+  // done in the cycle of the last beat
+  done_with_last_beat :
+  assert property (cmt_done == packet_end);
 
   done_flags :
   assert property (cmt_done |-> cmt_failed == failed && cmt_final_sent == final_flag);
