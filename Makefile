@@ -3,6 +3,7 @@ include tools/tools.mk
 TOP = chv_top
 BUILDS = large small
 OSD_BUILDS = osd_large osd_small
+WIN_BUILDS = win_large win_small
 PYTHON ?= python3
 TEST_ARGS ?=
 
@@ -10,9 +11,10 @@ export SIM SIM_COMPILE SIM_RUN PYTHON
 
 .PHONY: lint elab synth cases test mutants coverage formal pnr eqcheck gatesim gatesim-routed gatesim-osd gatesim-osd-routed clean
 
-lint: $(addprefix lint-,$(BUILDS) reduced $(OSD_BUILDS)) $(addprefix lint-tb-,$(BUILDS) $(OSD_BUILDS))
+lint: $(addprefix lint-,$(BUILDS) reduced $(OSD_BUILDS) $(WIN_BUILDS)) \
+	$(addprefix lint-tb-,$(BUILDS) $(OSD_BUILDS) $(WIN_BUILDS))
 
-elab: $(addprefix elab-,$(BUILDS) $(OSD_BUILDS))
+elab: $(addprefix elab-,$(BUILDS) $(OSD_BUILDS) $(WIN_BUILDS))
 
 synth: $(addprefix synth-,$(BUILDS))
 
@@ -49,6 +51,13 @@ $(call osd_targets,lint elab synth pnr layout eqcheck): TOP = chv_osd_top
 $(addprefix synth-,$(OSD_BUILDS)): SYNTH_SDC = syn/chv_osd_top.sdc
 $(addprefix synth-,$(OSD_BUILDS)): SYNTH_PATHS = syn/osd_timing_paths.tcl
 $(addprefix lint-tb-,$(OSD_BUILDS)): TB_BENCHES = dv/osd/tb_osd_top.f:tb_osd_top dv/osd/tb_osd_gate.f:tb_osd_top
+
+# so has the sliding-window manager
+win_targets = $(foreach step,$(1),$(addprefix $(step)-,$(WIN_BUILDS)))
+$(call win_targets,lint elab synth pnr layout eqcheck): TOP = chv_win_top
+$(addprefix synth-,$(WIN_BUILDS)): SYNTH_SDC = syn/chv_win_top.sdc
+$(addprefix synth-,$(WIN_BUILDS)): SYNTH_PATHS = syn/win_timing_paths.tcl
+$(addprefix lint-tb-,$(WIN_BUILDS)): TB_BENCHES = dv/win/tb_win_top.f:tb_win_top
 
 synth-%: rtl/chv_%.f
 	$(call check_tools,$(SYNTH_TOOLS))
