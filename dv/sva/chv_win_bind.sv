@@ -61,6 +61,34 @@ bind chv_win_regs chv_win_regs_sva u_regs_sva (
     .cnt_timeouts_reg(cnt_timeouts_reg)
 );
 
+bind chv_axil_slave chv_axil_slave_sva #(
+    .GRANT_STAGE(GRANT_STAGE)
+) u_axil_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_axil_awvalid(s_axil_awvalid),
+    .s_axil_awready(s_axil_awready),
+    .s_axil_wvalid (s_axil_wvalid),
+    .s_axil_wready (s_axil_wready),
+    .s_axil_bresp  (s_axil_bresp),
+    .s_axil_bvalid (s_axil_bvalid),
+    .s_axil_bready (s_axil_bready),
+    .s_axil_arvalid(s_axil_arvalid),
+    .s_axil_arready(s_axil_arready),
+    .s_axil_rdata  (s_axil_rdata),
+    .s_axil_rresp  (s_axil_rresp),
+    .s_axil_rvalid (s_axil_rvalid),
+    .s_axil_rready (s_axil_rready),
+    .ar_have       (ar_have_reg),
+    .aw_have       (aw_have_reg),
+    .w_have        (w_have_reg),
+    .rd_en         (rd_en),
+    .rd_data       (rd_data),
+    .rd_error      (rd_error),
+    .wr_en         (wr_en),
+    .wr_error      (wr_error)
+);
+
 bind chv_win_intake chv_win_intake_sva u_intake_sva (.*);
 
 bind chv_win_seq chv_win_seq_sva u_seq_sva (

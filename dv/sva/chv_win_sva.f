@@ -1,3 +1,4 @@
+dv/sva/chv_axil_slave_sva.sv
 dv/sva/chv_win_regs_sva.sv
 dv/sva/chv_win_intake_sva.sv
 dv/sva/chv_win_seq_sva.sv
