@@ -48,6 +48,9 @@ class win_tests;
     enable_irq();
     for (int k = 0; k < count; k++) begin
       win_stream s = make(1);
+      if (!s.randomize() with { bad_pct == 0; no_errors == 0; data_pm inside {[10:40]}; m <= 200; n <= 300;
+                                 w * (n + m) + m + pad <= VARS_MAX; })
+        win_log::error("stream randomize failed");
       env.knobs.synd_ready_pct = win_knobs::pick(30, 100);
       env.knobs.commit_ready_pct = win_knobs::pick(30, 100);
       env.knobs.dec_ready_pct = win_knobs::pick(30, 100);
