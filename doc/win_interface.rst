@@ -209,8 +209,10 @@ Interrupts
 ~~~~~~~~~~
 
 ``irq`` is the registered OR of ``IRQ_STATUS & IRQ_ENABLE``. Each bit of
-``IRQ_STATUS`` is set by its event and cleared by writing one to it. An event
-in the cycle of the clearing write sets the bit.
+``IRQ_STATUS`` is set in the cycle after its event, so it reads as one from
+the second cycle after the event and ``irq`` rises one cycle later. A bit is
+cleared by writing one to it, and a clearing write performed in the cycle in
+which the bit is set leaves it set.
 
 ===  ================  =======================================================
 Bit  Name              Set when
@@ -339,9 +341,11 @@ Reference and detection events
 The manager keeps a reference of m bits, the raw outcome that the next
 window's first round is compared with. At the start of a stream the
 reference is zero. When ``CFG_MODE[0]`` is set, round 0 of the stream is the
-reference round instead: once it has arrived, the reference takes its raw
-bits (zero when it is bad), its slot is freed, and the stream's windows start
-at round 1. The reference round is neither decoded nor committed.
+reference round instead. From the cycle after its ``TLAST`` transfer, t0
+is 1 and its slot is free, and within ``ceil(m / 64) + 8`` cycles the
+reference takes its raw bits (zero when it is bad). The stream's windows start
+at round 1, and the first window is formed only after the reference has been
+taken. The reference round is neither decoded nor committed.
 
 The detection events of a window at rounds t0 to t0 + W - 1 are formed from
 the raw rounds. With ``prev`` starting at the reference, for window round r =
