@@ -73,8 +73,7 @@ Settings and stream control
 Signal              From, to             Meaning
 ==================  ===================  ======================================
 ``cfg_m``           regs, all            m, ``M_W`` bits
-``cfg_n``           regs, scatter,       n, ``N_W`` bits
-                    commit
+``cfg_n``           regs, commit         n, ``N_W`` bits
 ``cfg_w``           regs, seq, build     W, ``W_W`` bits
 ``cfg_c``           regs, seq            C, ``W_W`` bits
 ``cfg_vars``        regs, scatter        N, ``VARS_W`` bits
@@ -101,7 +100,7 @@ Signal                From, to             Meaning
 ====================  ===================  ====================================
 ``t0``                seq, intake, regs    first round not committed,
                                            ``ROUND_W`` bits
-``rounds_in``         intake, seq, regs    rounds whose first beat was taken
+``rounds_in``         intake, regs         rounds whose first beat was taken
 ``rounds_done``       intake, seq          rounds whose ``TLAST`` was taken
 ``last_received``     intake, seq, regs    the round with the last flag is
                                            done; ``rounds_done`` is then L
@@ -133,8 +132,8 @@ Signal                From, to             Meaning
 ``sub_tag``
 ``sub_ready``         submit, seq          no write in progress
 ``sub_done``,         submit, seq          write response taken, ``OKAY`` or
-``sub_okay``                               not; the response cycle is the
-                                           timer's cycle s
+``sub_okay``                               not, in the cycle after the
+                                           response (the timer's cycle s)
 ``next_tag``          seq, regs            window counter, low 8 bits
 ``job_outstanding``   seq, regs            a submitted job has no result yet
 ====================  ===================  ====================================
@@ -210,7 +209,8 @@ Signal                From, to             Meaning
                                            timeout cycle
 ``job_tag``           seq, scatter         outstanding tag
 ``job_commit``        seq, scatter         C' of the outstanding window
-``res_header``        scatter, seq         the job's header was accepted
+``res_header``        scatter, seq         the job's first beat was accepted,
+                                           in the cycle after its transfer
 ``res_done``          scatter, seq         the job's packet has been processed
                                            to ``TLAST``; outcome below is valid
 ``res_corrected``     scatter, seq         commit the correction
@@ -226,8 +226,9 @@ Signal                From, to             Meaning
 ``update_index``                           ``update_index`` (``QUBIT_W``)
 ``boundary_toggle``,  scatter, build       toggle boundary bit
 ``boundary_index``                         ``boundary_index`` (``CHK_W``)
-``map_rd_en``,        scatter, top         map read port
-``map_rd_addr``
+``map_rd_en``,        scatter, top         map read port, combinational from
+``map_rd_addr``                            the holding register
+``map_rd_data``       top, scatter, regs   map read data, 64 bits
 ====================  ===================  ====================================
 
 The scatter takes one correction beat a cycle into a holding register and
@@ -244,11 +245,11 @@ Commit
 Signal                From, to             Meaning
 ====================  ===================  ====================================
 ``cmt_req``           seq, commit          commit the window (decision cycle)
-``cmt_header_only``   seq, commit          stop or empty stream packet
+``cmt_header_only``   seq, commit, regs    stop or empty stream packet
 ``cmt_corrected``     seq, commit          apply update and boundary
 ``cmt_tag``,          seq, commit          commit header fields, held from
-``cmt_status``,                            ``cmt_req`` to ``cmt_done``
-``cmt_cause``,
+``cmt_status``,                            ``cmt_req`` to ``cmt_done``;
+``cmt_cause``,                             ``cmt_cause`` also to regs
 ``cmt_bad``,
 ``cmt_final``,
 ``cmt_stop``,
@@ -264,7 +265,9 @@ Signal                From, to             Meaning
                                            transfer, with ``cmt_failed`` and
                                            ``cmt_final_sent`` for the
                                            interrupt and counters
-``frame_word_index``  regs, commit         frame word read by the host
+``frame_word_index``  regs, commit         frame word read by the host,
+                                           combinational from the front end's
+                                           read address
 ``frame_word``        commit, regs         combinational, 32 bits
 ====================  ===================  ====================================
 
@@ -284,7 +287,23 @@ specification in the first cycle. Then the walk reads map words 0 to
 cycle after (an odd N ignores the upper half of the last word), and a
 registered fault flag with its code and entry stops the walk. The start is
 accepted or refused in the cycle after the last entry's decode, and
-``stream_start`` is pulsed for an accepted start.
+``stream_start`` is pulsed for an accepted start. ``checking`` stays high in
+the ``stream_start`` cycle, so the intake sees no idle cycle before the
+running state.
+
+The registers drive the map through a port of their own, which the top
+selects while ``seq_state`` is idle. A host write of entry v writes half v
+mod 2 of word v / 2 in the cycle after the register write.
+
+====================  ===================  ====================================
+Signal                From, to             Meaning
+====================  ===================  ====================================
+``regs_map_en``,      regs, top            map port of the registers: walk
+``regs_map_we``,                           reads and host writes
+``regs_map_addr``
+``regs_map_wdata``,   regs, top            entry in both halves, mask selects
+``regs_map_wmask``                         the half
+====================  ===================  ====================================
 
 Cycle bound
 -----------
