@@ -18,6 +18,7 @@ module chv_win_scatter (
     input wire [`CHV_WIN_VARS_W-1:0] cfg_vars,
 
     // outcome
+    output wire                             header_accept,
     output wire                             res_header,
     output wire                             res_done,
     output wire                             res_corrected,
@@ -325,6 +326,7 @@ module chv_win_scatter (
   assign unused_entry = ^{entry[31:28], entry[15:12], entry[7:2], index};
 
   assign s_axis_res_tready = tready;
+  assign header_accept = fire & first & match;
   assign res_header = header_reg;
   assign res_done = done_reg;
   assign res_corrected = corrected_reg;

@@ -44,6 +44,7 @@ module chv_win_seq (
     output wire                             job_live,
     output wire [       `CHV_WIN_TAG_W-1:0] job_tag,
     output wire [         `CHV_WIN_W_W-1:0] job_commit,
+    input  wire                             header_accept,
     input  wire                             res_header,
     input  wire                             res_done,
     input  wire                             res_corrected,
@@ -541,7 +542,8 @@ module chv_win_seq (
   end
 
   // outputs
-  assign seq_state = state_reg;
+  // the stopping state shows from cycle p, in which the stop request arrives
+  assign seq_state = stop_now ? `CHV_WIN_STATE_STOP : state_reg;
   assign t0 = t0_reg;
   assign next_tag = counter_reg;
   assign sub_req = sub_req_reg;
@@ -553,7 +555,10 @@ module chv_win_seq (
   assign build_capture = build_capture_reg;
   assign build_ref_only = build_ref_only_reg;
   assign build_tag = build_tag_reg;
-  assign job_dead = ~build_current_reg | cur_dead_reg;
+  // a job is dead from the cycle of its header, timeout or stop, so that the build
+  // sends no ring data in the beat it presents next
+  assign job_dead = ~build_current_reg | cur_dead_reg | header_accept | timeout_now |
+      stop_now & (phase_reg == PH_JOB);
   assign job_tag = win_tag_reg;
   assign job_commit = win_commit_reg;
   assign cmt_req = cmt_req_reg;

@@ -127,6 +127,7 @@ module chv_win_top (
   wire job_live;
   wire [`CHV_WIN_TAG_W-1:0] job_tag;
   wire [`CHV_WIN_W_W-1:0] job_commit;
+  wire header_accept;
   wire res_header;
   wire res_done;
   wire res_corrected;
@@ -328,6 +329,7 @@ module chv_win_top (
       .job_live(job_live),
       .job_tag(job_tag),
       .job_commit(job_commit),
+      .header_accept(header_accept),
       .res_header(res_header),
       .res_done(res_done),
       .res_corrected(res_corrected),
@@ -424,6 +426,7 @@ module chv_win_top (
       .job_tag(job_tag),
       .job_commit(job_commit),
       .cfg_vars(cfg_vars),
+      .header_accept(header_accept),
       .res_header(res_header),
       .res_done(res_done),
       .res_corrected(res_corrected),
