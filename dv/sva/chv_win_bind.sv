@@ -134,6 +134,8 @@ bind chv_win_seq chv_win_seq_sva u_seq_sva (
     .cmt_count(cmt_count),
     .ref_load(ref_load),
     .cmt_done(cmt_done),
+    .header_accept(header_accept),
+    .state_reg(state_reg),
     .phase(phase_reg),
     .timeout_now(timeout_now)
 );
@@ -174,6 +176,7 @@ bind chv_win_scatter chv_win_scatter_sva u_scatter_sva (
     .job_tag(job_tag),
     .job_commit(job_commit),
     .cfg_vars(cfg_vars),
+    .header_accept(header_accept),
     .res_header(res_header),
     .res_done(res_done),
     .res_corrected(res_corrected),

@@ -230,7 +230,7 @@ module chv_win_regs_sva (
   stop_after_write :
   assert property (stop_req |-> $past(
       wr_en && wr_offset == `CHV_WIN_REG_STOP
-  ) && s_axil_bvalid && seq_state == `CHV_WIN_STATE_RUN);
+  ) && s_axil_bvalid && seq_state == `CHV_WIN_STATE_STOP);
 
   // interrupt
   irq_registered :

@@ -11,11 +11,12 @@ module chv_win_scatter_sva (
     input wire                      s_axis_res_tvalid,
     input wire                      s_axis_res_tready,
 
-    input wire                        job_live,
-    input wire [  `CHV_WIN_TAG_W-1:0] job_tag,
-    input wire [    `CHV_WIN_W_W-1:0] job_commit,
-    input wire [ `CHV_WIN_VARS_W-1:0] cfg_vars,
+    input wire                       job_live,
+    input wire [ `CHV_WIN_TAG_W-1:0] job_tag,
+    input wire [   `CHV_WIN_W_W-1:0] job_commit,
+    input wire [`CHV_WIN_VARS_W-1:0] cfg_vars,
 
+    input wire                             header_accept,
     input wire                             res_header,
     input wire                             res_done,
     input wire                             res_corrected,
@@ -33,9 +34,9 @@ module chv_win_scatter_sva (
     input wire [`CHV_WIN_MAP_ADDR_W-1:0] map_rd_addr,
     input wire [                   63:0] map_rd_data,
 
-    input wire                        live_reg,
-    input wire [                63:0] hold_reg,
-    input wire [`CHV_WIN_BEAT_W-1:0]  hold_beat_reg
+    input wire                       live_reg,
+    input wire [               63:0] hold_reg,
+    input wire [`CHV_WIN_BEAT_W-1:0] hold_beat_reg
 );
 
   default clocking cb @(posedge clk);
@@ -57,19 +58,19 @@ module chv_win_scatter_sva (
   wire [31:0] correction_beats = (32'(cfg_vars) + 32'd63) / 32'd64;
 
   // packet model
-  logic        in_packet;
-  logic        result;
+  logic in_packet;
+  logic result;
   logic [31:0] beat;
-  logic        follows;
-  logic [ 3:0] status;
-  logic        bad_format;
-  logic        outcome_owed;
-  logic [ 7:0] outcome_cause;
-  logic [ 7:0] first_tag;
+  logic follows;
+  logic [3:0] status;
+  logic bad_format;
+  logic outcome_owed;
+  logic [7:0] outcome_cause;
+  logic [7:0] first_tag;
 
-  wire         first = !in_packet;
-  wire         match = first && job_live && (s_axis_res_tuser == job_tag);
-  wire  [31:0] result_beats = follows ? 32'd2 + correction_beats : 32'd2;
+  wire first = !in_packet;
+  wire match = first && job_live && (s_axis_res_tuser == job_tag);
+  wire [31:0] result_beats = follows ? 32'd2 + correction_beats : 32'd2;
   wire         correction = in_packet && result && follows && beat >= 32'd2 &&
       beat < 32'd2 + correction_beats;
 
@@ -101,7 +102,7 @@ module chv_win_scatter_sva (
               (s_axis_res_tdata[`CHV_WIN_RES_STATUS_LSB+:4] > `CHV_WIN_DEC_REJECTED);
           in_packet <= !s_axis_res_tlast;
           if (match && s_axis_res_tlast) begin
-            outcome_owed <= 1'b1;
+            outcome_owed  <= 1'b1;
             outcome_cause <= `CHV_WIN_CAUSE_RESULT_FORMAT;
           end
         end else begin
@@ -142,8 +143,8 @@ module chv_win_scatter_sva (
   end
 
   // map entry of the read two cycles back
-  logic        lookup;
-  logic        lookup_half;
+  logic lookup;
+  logic lookup_half;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -155,8 +156,8 @@ module chv_win_scatter_sva (
   end
 
   wire [31:0] entry = lookup_half ? map_rd_data[63:32] : map_rd_data[31:0];
-  wire [ 1:0] kind = entry[`CHV_WIN_KIND_LSB+:`CHV_WIN_KIND_W];
-  wire [ 4:0] round = 5'(entry[`CHV_WIN_MAP_ROUND_LSB+:`CHV_WIN_MAP_ROUND_W]);
+  wire [1:0] kind = entry[`CHV_WIN_KIND_LSB+:`CHV_WIN_KIND_W];
+  wire [4:0] round = 5'(entry[`CHV_WIN_MAP_ROUND_LSB+:`CHV_WIN_MAP_ROUND_W]);
   wire [11:0] index = entry[`CHV_WIN_MAP_INDEX_LSB+:`CHV_WIN_MAP_INDEX_W];
   wire want_update = lookup && kind == `CHV_WIN_KIND_DATA && round < job_commit;
   wire want_boundary = lookup && kind == `CHV_WIN_KIND_MEAS && round == job_commit - 5'd1;
@@ -173,13 +174,19 @@ module chv_win_scatter_sva (
   header_for_live_job :
   assert property (settled |-> res_header == $past(take && match));
 
+  accept_is_match :
+  assert property (header_accept == (take && match));
+
   no_match_when_dead :
   assert property (res_header |-> $past(job_live));
 
   // correction beats enter the walk masked to N
   beat_held :
-  assert property (take && correction |=> hold_reg == $past(s_axis_res_tdata & beat_mask) &&
-      hold_beat_reg == $past(correction_index[`CHV_WIN_BEAT_W-1:0]));
+  assert property (take && correction |=> hold_reg == $past(
+      s_axis_res_tdata & beat_mask
+  ) && hold_beat_reg == $past(
+      correction_index[`CHV_WIN_BEAT_W-1:0]
+  ));
 
   walk_clears_lowest :
   assert property (settled && !(take && correction) |=> hold_reg == ($past(
@@ -196,12 +203,18 @@ module chv_win_scatter_sva (
 
   // toggles from the entry decode
   update_decode :
-  assert property (settled |=> update_toggle == $past(want_update) &&
-      (!update_toggle || update_index == $past(index[`CHV_WIN_QUBIT_W-1:0])));
+  assert property (settled |=> update_toggle == $past(
+      want_update
+  ) && (!update_toggle || update_index == $past(
+      index[`CHV_WIN_QUBIT_W-1:0]
+  )));
 
   boundary_decode :
-  assert property (settled |=> boundary_toggle == $past(want_boundary) &&
-      (!boundary_toggle || boundary_index == $past(index[`CHV_WIN_CHK_W-1:0])));
+  assert property (settled |=> boundary_toggle == $past(
+      want_boundary
+  ) && (!boundary_toggle || boundary_index == $past(
+      index[`CHV_WIN_CHK_W-1:0]
+  )));
 
   // the outcome in the order of the decision table, after the last toggle
   outcome_cause_rule :

@@ -5,16 +5,16 @@ module chv_win_seq_sva (
     input wire clk,
     input wire rst_n,
 
-    input wire [     `CHV_WIN_W_W-1:0] cfg_w,
-    input wire [     `CHV_WIN_W_W-1:0] cfg_c,
-    input wire                         cfg_ref_mode,
+    input wire [      `CHV_WIN_W_W-1:0] cfg_w,
+    input wire [      `CHV_WIN_W_W-1:0] cfg_c,
+    input wire                          cfg_ref_mode,
     input wire [`CHV_WIN_TIMEOUT_W-1:0] cfg_timeout,
-    input wire                         stream_start,
-    input wire                         stop_req,
-    input wire [ `CHV_WIN_STATE_W-1:0] seq_state,
-    input wire [ `CHV_WIN_ROUND_W-1:0] t0,
-    input wire [   `CHV_WIN_TAG_W-1:0] next_tag,
-    input wire                         job_outstanding,
+    input wire                          stream_start,
+    input wire                          stop_req,
+    input wire [  `CHV_WIN_STATE_W-1:0] seq_state,
+    input wire [  `CHV_WIN_ROUND_W-1:0] t0,
+    input wire [    `CHV_WIN_TAG_W-1:0] next_tag,
+    input wire                          job_outstanding,
 
     input wire [`CHV_WIN_ROUND_W-1:0] rounds_done,
     input wire                        last_received,
@@ -51,8 +51,10 @@ module chv_win_seq_sva (
     input wire                             ref_load,
     input wire                             cmt_done,
 
-    input wire [3:0] phase,
-    input wire       timeout_now
+    input wire                        header_accept,
+    input wire [`CHV_WIN_STATE_W-1:0] state_reg,
+    input wire [                 3:0] phase,
+    input wire                        timeout_now
 );
 
   localparam [3:0] PH_WAIT = 4'd0;
@@ -74,14 +76,14 @@ module chv_win_seq_sva (
     settled <= rst_n;
   end
 
-  wire running = (seq_state == `CHV_WIN_STATE_RUN);
-  wire submit = sub_req && !sub_abort;
-  wire abort = sub_req && sub_abort;
-  wire [31:0] timeout_cycles = {cfg_timeout, 8'h00};
+  wire         running = (state_reg == `CHV_WIN_STATE_RUN);
+  wire         submit = sub_req && !sub_abort;
+  wire         abort = sub_req && sub_abort;
+  wire  [31:0] timeout_cycles = {cfg_timeout, 8'h00};
 
   // window counter, cleared by reset alone
-  logic [7:0] windows;
-  logic       window_open;
+  logic [ 7:0] windows;
+  logic        window_open;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -122,7 +124,8 @@ module chv_win_seq_sva (
   assert property (stream_start |=> running && t0 == '0);
 
   stop_enters_stopping :
-  assert property (stop_req && running |=> seq_state == `CHV_WIN_STATE_STOP);
+  assert property (stop_req && running |-> seq_state == `CHV_WIN_STATE_STOP ##1
+      seq_state == `CHV_WIN_STATE_STOP);
 
   // one job at a time, tags from the window counter
   submit_when_no_window :
@@ -186,9 +189,7 @@ module chv_win_seq_sva (
   assert property (timeout_now |-> !job_live);
 
   header_for_live_job :
-  assert property (res_header |-> $past(
-      job_live
-  ));
+  assert property (res_header |-> $past(job_live));
 
   // timeout exactly 256 T cycles after the submit's response
   timeout_at_limit :
@@ -222,6 +223,13 @@ module chv_win_seq_sva (
   // packets of the build
   packet_when_ready :
   assert property (build_start && !build_ref_only |-> build_ready);
+
+  dead_from_death_cycle :
+  assert property (header_accept || timeout_now || stop_req && running && phase == PH_JOB |->
+      job_dead);
+
+  dead_stays :
+  assert property (job_dead |=> job_dead || build_start);
 
   dead_at_decision :
   assert property (cmt_req |-> job_dead || !window_open);

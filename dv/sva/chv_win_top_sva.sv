@@ -5,9 +5,9 @@ module chv_win_top_sva (
     input wire clk,
     input wire rst_n,
 
-    input wire        s_axis_round_tlast,
-    input wire        s_axis_round_tvalid,
-    input wire        s_axis_round_tready,
+    input wire s_axis_round_tlast,
+    input wire s_axis_round_tvalid,
+    input wire s_axis_round_tready,
 
     input wire [31:0] m_axil_awaddr,
     input wire        m_axil_awvalid,
@@ -36,22 +36,22 @@ module chv_win_top_sva (
     input wire        m_axis_commit_tvalid,
     input wire        m_axis_commit_tready,
 
-    input wire [    `CHV_WIN_M_W-1:0] cfg_m,
-    input wire [    `CHV_WIN_N_W-1:0] cfg_n,
-    input wire [    `CHV_WIN_W_W-1:0] cfg_w,
-    input wire [ `CHV_WIN_VARS_W-1:0] cfg_vars,
-    input wire [              31:0]   cfg_dec_base,
+    input wire [      `CHV_WIN_M_W-1:0] cfg_m,
+    input wire [      `CHV_WIN_N_W-1:0] cfg_n,
+    input wire [      `CHV_WIN_W_W-1:0] cfg_w,
+    input wire [   `CHV_WIN_VARS_W-1:0] cfg_vars,
+    input wire [                  31:0] cfg_dec_base,
     input wire [`CHV_WIN_TIMEOUT_W-1:0] cfg_timeout,
-    input wire                        stream_start,
-    input wire                        stop_req,
-    input wire [`CHV_WIN_STATE_W-1:0] seq_state,
-    input wire                        ref_load,
-    input wire [`CHV_WIN_ROUND_W-1:0] rounds_done,
-    input wire                        cmt_req,
-    input wire                        cmt_header_only,
-    input wire                        cmt_final,
-    input wire [`CHV_WIN_ROUND_W-1:0] cmt_round,
-    input wire [    `CHV_WIN_W_W-1:0] cmt_count
+    input wire                          stream_start,
+    input wire                          stop_req,
+    input wire [  `CHV_WIN_STATE_W-1:0] seq_state,
+    input wire                          ref_load,
+    input wire [  `CHV_WIN_ROUND_W-1:0] rounds_done,
+    input wire                          cmt_req,
+    input wire                          cmt_header_only,
+    input wire                          cmt_final,
+    input wire [  `CHV_WIN_ROUND_W-1:0] cmt_round,
+    input wire [      `CHV_WIN_W_W-1:0] cmt_count
 );
 
   localparam SLOTS = `CHV_WIN_SLOTS;
@@ -71,16 +71,16 @@ module chv_win_top_sva (
     reset_edge <= !rst_n;
   end
 
-  wire aw_take = m_axil_awvalid && m_axil_awready;
-  wire w_take = m_axil_wvalid && m_axil_wready;
-  wire b_take = m_axil_bvalid && m_axil_bready;
-  wire synd_take = m_axis_synd_tvalid && m_axis_synd_tready;
-  wire res_take = s_axis_res_tvalid && s_axis_res_tready;
-  wire commit_take = m_axis_commit_tvalid && m_axis_commit_tready;
-  wire commit_end = commit_take && m_axis_commit_tlast;
-  wire submit_addr = m_axil_awaddr == cfg_dec_base + `CHV_WIN_DEC_SUBMIT;
-  wire abort_addr = m_axil_awaddr == cfg_dec_base + `CHV_WIN_DEC_ABORT;
-  wire running = seq_state == `CHV_WIN_STATE_RUN;
+  wire        aw_take = m_axil_awvalid && m_axil_awready;
+  wire        w_take = m_axil_wvalid && m_axil_wready;
+  wire        b_take = m_axil_bvalid && m_axil_bready;
+  wire        synd_take = m_axis_synd_tvalid && m_axis_synd_tready;
+  wire        res_take = s_axis_res_tvalid && s_axis_res_tready;
+  wire        commit_take = m_axis_commit_tvalid && m_axis_commit_tready;
+  wire        commit_end = commit_take && m_axis_commit_tlast;
+  wire        submit_addr = m_axil_awaddr == cfg_dec_base + `CHV_WIN_DEC_SUBMIT;
+  wire        abort_addr = m_axil_awaddr == cfg_dec_base + `CHV_WIN_DEC_ABORT;
+  wire        running = seq_state == `CHV_WIN_STATE_RUN;
 
   // write bookkeeping on m_axil
   logic       aw_done;
@@ -106,7 +106,7 @@ module chv_win_top_sva (
       end
       if (b_take) begin
         aw_done <= 1'b0;
-        w_done <= 1'b0;
+        w_done  <= 1'b0;
       end
       if (aw_take && submit_addr) begin
         submits <= submits + 8'd1;
@@ -143,32 +143,34 @@ module chv_win_top_sva (
   end
 
   // the window's result, from the submit's response to the decision
-  logic        job_submitted;
+  logic job_submitted;
   logic [63:0] since_submit;
-  logic        header_taken;
-  logic        result_seen;
-  logic        result_inside;
-  logic        own_beat_sent;
-  logic        own_packet_sent;
+  logic header_taken;
+  logic result_seen;
+  logic result_inside;
+  logic own_beat_sent;
+  logic own_packet_sent;
   logic [31:0] own_beats;
   logic [31:0] result_beat;
-  logic        result_follows;
+  logic result_follows;
   logic [31:0] extra_bits;
   logic [31:0] pending;
 
-  wire         res_first = s_axis_res_tvalid && !res_inside;
-  wire         presents = job_submitted && !result_seen && res_first &&
-      s_axis_res_tuser == window_tag;
-  wire         abort_starts = m_axil_awvalid && !aw_done && abort_addr && $rose(m_axil_awvalid);
-  wire [31:0]  correction_beats = (32'(cfg_vars) + 32'd63) / 32'd64;
+  wire res_first = s_axis_res_tvalid && !res_inside;
+  wire presents = job_submitted && !result_seen && res_first && s_axis_res_tuser == window_tag;
+  wire abort_starts = m_axil_awvalid && !aw_done && abort_addr && $rose(m_axil_awvalid);
+  wire [31:0] correction_beats = (32'(cfg_vars) + 32'd63) / 32'd64;
+
+  // beat index within the window's result, the first beat in the cycle it is presented
+  wire [31:0] beat_now = presents ? 32'd0 : result_beat;
 
   // set bits below N of a correction beat
-  logic [ 6:0] beat_bits;
+  logic [6:0] beat_bits;
 
   always_comb begin
     beat_bits = 7'd0;
     for (int i = 0; i < 64; i++) begin
-      if (s_axis_res_tdata[i] && 64 * (result_beat - 32'd2) + 32'(i) < 32'(cfg_vars)) begin
+      if (s_axis_res_tdata[i] && 64 * (beat_now - 32'd2) + 32'(i) < 32'(cfg_vars)) begin
         beat_bits = beat_bits + 7'd1;
       end
     end
@@ -179,8 +181,7 @@ module chv_win_top_sva (
       (m_axis_synd_tvalid && !m_axis_synd_tready) ||
       (m_axis_commit_tvalid && !m_axis_commit_tready);
   wire in_flight = aw_done && w_done;
-  wire result_wait = job_submitted && !result_seen && !presents && own_packet_sent &&
-      !abort_starts;
+  wire result_wait = job_submitted && !result_seen && !presents && own_packet_sent && !abort_starts;
   wire result_gap = result_inside && !s_axis_res_tvalid;
   wire excluded = stalled || in_flight || result_wait || result_gap;
   wire early_wait = job_submitted && !result_seen && !presents && !own_beat_sent &&
@@ -223,7 +224,7 @@ module chv_win_top_sva (
       end
       if (b_take && !write_abort && m_axil_bresp == 2'b00) begin
         job_submitted <= 1'b1;
-        since_submit <= 64'd1;
+        since_submit  <= 64'd1;
       end
 
       // cycles before the first own beat count as waiting only if the result comes first
@@ -242,19 +243,19 @@ module chv_win_top_sva (
       end
 
       if (presents) begin
-        result_seen <= 1'b1;
+        result_seen   <= 1'b1;
         result_inside <= 1'b1;
-        result_beat <= 32'd0;
+        result_beat   <= 32'd0;
       end
       if (result_inside || presents) begin
         if (res_take) begin
-          result_beat <= result_beat + 32'd1;
-          if (result_beat == 32'd0) begin
-            header_taken <= since_submit < 64'({cfg_timeout, 8'h00});
+          result_beat <= beat_now + 32'd1;
+          if (beat_now == 32'd0) begin
+            header_taken   <= since_submit < 64'({cfg_timeout, 8'h00});
             result_follows <= s_axis_res_tdata[`CHV_WIN_RES_CORR_BIT];
           end
-          if (result_follows && result_beat >= 32'd2 &&
-              result_beat < 32'd2 + correction_beats && beat_bits > 7'd1) begin
+          if (result_follows && beat_now >= 32'd2 && beat_now < 32'd2 + correction_beats &&
+              beat_bits > 7'd1) begin
             extra_bits <= extra_bits + 32'(beat_bits) - 32'd1;
           end
           if (s_axis_res_tlast) begin
@@ -364,9 +365,11 @@ module chv_win_top_sva (
   assert property (aw_take && abort_addr |-> m_axil_wdata == 32'(window_tag));
 
   synd_tag :
-  assert property (settled && m_axis_synd_tvalid && !synd_inside &&
-      ($past(!m_axis_synd_tvalid) || $past(synd_take && m_axis_synd_tlast)) |->
-      m_axis_synd_tuser[7:0] == window_tag);
+  assert property (settled && m_axis_synd_tvalid && !synd_inside && ($past(
+      !m_axis_synd_tvalid
+  ) || $past(
+      synd_take && m_axis_synd_tlast
+  )) |-> m_axis_synd_tuser[7:0] == window_tag);
 
   commit_tag :
   assert property (m_axis_commit_tvalid && !commit_inside |->
@@ -374,8 +377,10 @@ module chv_win_top_sva (
 
   // the timeout writes ABORT exactly 256 T cycles after the submit's response, plus its latency
   abort_not_early :
-  assert property ($rose(m_axil_awvalid) && abort_addr && running |->
-      since_submit == 64'({cfg_timeout, 8'h00}) + 64'd2 && !header_taken);
+  assert property ($rose(
+      m_axil_awvalid
+  ) && abort_addr &&
+      running |-> since_submit == 64'({cfg_timeout, 8'h00}) + 64'd2 && !header_taken);
 
   abort_not_late :
   assert property (job_submitted && running && !header_taken &&
