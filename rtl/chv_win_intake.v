@@ -13,6 +13,7 @@ module chv_win_intake (
     input wire [    `CHV_WIN_M_W-1:0] cfg_m,
     input wire                        checking,
     input wire                        stream_start,
+    input wire                        stop_req,
     input wire [`CHV_WIN_STATE_W-1:0] seq_state,
     input wire [`CHV_WIN_ROUND_W-1:0] t0,
 
@@ -66,8 +67,9 @@ module chv_win_intake (
   wire ring_full = (slots_used == SLOTS[COUNT_W-1:0]);
   wire unused_t0_bits = ^t0[ROUND_W-1:COUNT_W];
 
-  // a first beat is written only while the stream runs and waits for rounds
-  wire take_rounds = (seq_state == `CHV_WIN_STATE_RUN) && !last_received_reg;
+  // a first beat is written only while the stream runs and waits for rounds. The stop takes effect
+  // in the cycle of stop_req, one cycle before the state shows it.
+  wire take_rounds = (seq_state == `CHV_WIN_STATE_RUN) && !stop_req && !last_received_reg;
 
   // stream_start holds the port for its cycle because the state turns to running one cycle later
   wire ready_base = ready_ok_reg && !checking && !stream_start;

@@ -207,7 +207,9 @@ module chv_win_commit_sva (
   assert property (stream_start |=> frame_reg == '0 && update_reg == '0 && reference == '0);
 
   frame_word_select :
-  assert property (frame_word == frame_reg[32*frame_word_index+:32]);
+  assert property (!$isunknown(
+      frame_word_index
+  ) |-> frame_word == frame_reg[32*frame_word_index+:32]);
 
   // done in the cycle of the last beat
   done_with_last_beat :

@@ -14,6 +14,7 @@ module chv_win_intake_sva (
     input wire [    `CHV_WIN_M_W-1:0] cfg_m,
     input wire                        checking,
     input wire                        stream_start,
+    input wire                        stop_req,
     input wire [`CHV_WIN_STATE_W-1:0] seq_state,
     input wire [`CHV_WIN_ROUND_W-1:0] t0,
 
@@ -51,6 +52,7 @@ module chv_win_intake_sva (
 
   wire               hs = s_axis_round_tvalid && s_axis_round_tready;
   wire               running = (seq_state == `CHV_WIN_STATE_RUN);
+  wire               taking = running && !stop_req && !last_received;
   wire  [      31:0] words = (32'(cfg_m) + 32'd63) / 32'd64;
   wire  [      31:0] in_use = rounds_in - t0;
 
@@ -61,7 +63,7 @@ module chv_win_intake_sva (
   logic [SLOT_W-1:0] slot;
 
   wire               first = hs && !active;
-  wire               write_now = active ? written : (running && !last_received);
+  wire               write_now = active ? written : taking;
   wire  [      31:0] beat_now = active ? beats : 32'd0;
   wire  [SLOT_W-1:0] slot_now = active ? slot : rounds_in[SLOT_W-1:0];
 
@@ -107,7 +109,7 @@ module chv_win_intake_sva (
 
   ready_at_first_beat :
   assert property (settled && !active && !checking && !stream_start |->
-      s_axis_round_tready == !(running && !last_received && in_use == 32'd64));
+      s_axis_round_tready == !(taking && in_use == 32'd64));
 
   // ring occupancy
   slots_never_above_ring :
