@@ -13,7 +13,7 @@ from dataclasses import dataclass, field
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
-KINDS = ("py", "unit", "top", "osd", "win")
+KINDS = ("py", "unit", "top", "osd", "win", "winsys")
 BUILDS = ("large", "small")
 TOP_FILES = "dv/tb/tb_top.f"
 GATE_FILES = "dv/tb/tb_gate.f"
@@ -23,6 +23,8 @@ OSD_GATE_FILES = "dv/osd/tb_osd_gate.f"
 OSD_MODULE = "tb_osd_top"
 WIN_FILES = "dv/win/tb_win_top.f"
 WIN_MODULE = "tb_win_top"
+WINSYS_FILES = "dv/winsys/tb_win_sys.f"
+WINSYS_MODULE = "tb_win_sys"
 STARTS = ("random",)
 
 BAD_LINE = re.compile(r"^(\[\d+\]\s*)?%?(ERROR|FATAL|Error|Fatal)\b")
@@ -142,10 +144,14 @@ def shown(path):
     return path.relative_to(ROOT) if path.is_relative_to(ROOT) else path
 
 
-def rtl_name(kind, build):
+def rtl_names(kind, build):
     if kind in ("osd", "win"):
-        return f"chv_{kind}_{build}"
-    return f"chv_{build}"
+        return [f"chv_{kind}_{build}"]
+    if kind == "winsys":
+        # the decoder's list first; the shared RAM and register front-end files repeat, which
+        # elaboration accepts
+        return [f"chv_{build}", f"chv_win_{build}"]
+    return [f"chv_{build}"]
 
 
 def moved_rtl_list(name, rtl_dir, work):
@@ -166,29 +172,34 @@ def prepare_build(key, sim_root, rtl_dir=None, netlist=None):
     kind, build = key[0], key[1]
     work = sim_root / "_".join(key)
     work.mkdir(parents=True, exist_ok=True)
-    name = rtl_name(kind, build)
-    rtl_list = f"rtl/{name}.f"
-    if rtl_dir and (rtl_dir / f"{name}.f").exists():
-        rtl_list = str(moved_rtl_list(name, rtl_dir, work))
+    names = rtl_names(kind, build)
+    rtl_lists, missing = [], []
+    for name in names:
+        if rtl_dir and (rtl_dir / f"{name}.f").exists():
+            rtl_lists.append(str(moved_rtl_list(name, rtl_dir, work)))
+        else:
+            rtl_lists.append(f"rtl/{name}.f")
+            if rtl_dir:
+                missing.append(str(rtl_dir / f"{name}.f"))
     if netlist and kind == "osd":
         # every checker of the post-processor names signals inside it, so none is bound to a netlist
-        rtl_list, bench_list, top = str(netlist), OSD_GATE_FILES, OSD_MODULE
+        rtl_lists, bench_list, top = [str(netlist)], OSD_GATE_FILES, OSD_MODULE
     elif netlist:
         # unit checkers look inside the units, so only the port checker is bound to a netlist
-        rtl_list, bench_list, top = str(netlist), GATE_FILES, TOP_MODULE
+        rtl_lists, bench_list, top = [str(netlist)], GATE_FILES, TOP_MODULE
     elif kind == "top":
         bench_list, top = TOP_FILES, TOP_MODULE
     elif kind == "osd":
         bench_list, top = OSD_FILES, OSD_MODULE
     elif kind == "win":
         bench_list, top = WIN_FILES, WIN_MODULE
+    elif kind == "winsys":
+        bench_list, top = WINSYS_FILES, WINSYS_MODULE
     else:
         bench_list, top = f"dv/unit/{key[2]}.f", key[2]
     filelist = work / "files.f"
-    filelist.write_text(f"-f {rtl_list}\n-f {bench_list}\n")
-    missing = [name for name in (rtl_list, bench_list) if not (ROOT / name).exists()]
-    if rtl_dir and not (rtl_dir / f"{name}.f").exists():
-        missing.append(str(rtl_dir / f"{name}.f"))
+    filelist.write_text("".join(f"-f {name}\n" for name in rtl_lists + [bench_list]))
+    missing += [name for name in rtl_lists + [bench_list] if not (ROOT / name).exists()]
     return Build(key, work, filelist, top, work / "compile.log", missing=missing)
 
 
@@ -250,7 +261,7 @@ def run_test(test, targets, run_template, timeout):
             test.status, test.reason = "FAIL", f"{target.error} (see {shown(target.log)})"
             return test
         plusargs = [f"+SEED={test.seed}"] + test.plusargs
-        if test.kind in ("top", "osd", "win"):
+        if test.kind in ("top", "osd", "win", "winsys"):
             plusargs.insert(0, f"+TEST={test.name}")
         if test.start and "{start}" not in run_template:
             test.status, test.reason = "FAIL", "the run template has no {start} field for the start marker"

@@ -80,7 +80,12 @@ class win_scoreboard;
   // coverage samples
   int cov_cause, cov_count, cov_stop_phase = -1, cov_start_code = -1;
   bit cov_final, cov_bad, cov_corrected, cov_stop;
+  int cov_short;
   int cov_m, cov_w, cov_c;
+  int cov_offset;
+  int stop_cycle = -100;
+  int header_cycle = -100;
+  int offsets_seen[3];
   bit cov_ref;
 
   covergroup window_cg;
@@ -89,7 +94,16 @@ class win_scoreboard;
     bad_cp: coverpoint cov_bad;
     stop_cp: coverpoint cov_stop;
     count_cp: coverpoint cov_count { bins zero = {0}; bins one = {1}; bins mid = {[2:W_MAX-1]}; bins max = {W_MAX}; }
+    short_cp: coverpoint cov_short iff (cov_final && !cov_stop) {
+      bins below_c = {1};
+      bins below_w = {2};
+      bins below_both = {3};
+    }
     cause_final: cross cause_cp, final_cp;
+  endgroup
+
+  covergroup offset_cg;
+    offset_cp: coverpoint cov_offset { bins early = {-1}; bins same = {0}; bins late = {1}; }
   endgroup
 
   covergroup stream_cg;
@@ -118,6 +132,7 @@ class win_scoreboard;
     window_cg = new();
     stream_cg = new();
     event_cg = new();
+    offset_cg = new();
   endfunction
 
   function void reset_state();
@@ -229,6 +244,7 @@ class win_scoreboard;
     if (s.w_v && s.w_r) w_data = s.w_data;
     write_done = next.rst_n && next.b_v && !(s.b_v && !s.b_r);
     if (write_done && {aw_addr[14:2], 2'b00} == REG_IRQ_STATUS && model.mapped(aw_addr)) model.irq_clear(cycle, w_data[7:0]);
+    model.begin_cycle(cycle);
 
     bound_cycle(s);
     check_round_ready(s);
@@ -240,7 +256,13 @@ class win_scoreboard;
       if (s.round_last) note($sformatf("round packet ends in cycle %0d, %s", cycle, model.round_ring ? "ring" : "dropped"));
     end
     if (s.res_v && s.res_r) begin
-      if (!model.res_open) note($sformatf("result packet tag %h starts in cycle %0d: %h", s.res_user, cycle, s.res_data));
+      if (!model.res_open) begin
+        note($sformatf("result packet tag %h starts in cycle %0d: %h", s.res_user, cycle, s.res_data));
+        if (model.cur != null && s.res_user == model.cur.tag) begin
+          header_cycle = cycle;
+          header_offset(header_cycle - stop_cycle);
+        end
+      end
       model.res_beat(cycle, s.res_data, s.res_user, s.res_last);
     end
     if (s.synd_v && synd_presented < 0) note($sformatf("syndrome beat %0d presented in cycle %0d, user %h", synd_index, cycle, s.synd_user));
@@ -295,6 +317,8 @@ class win_scoreboard;
       if (offset == REG_STOP && model.state == ST_RUN) begin
         cov_stop_phase = model.phase;
         event_cg.sample();
+        stop_cycle = cycle + 1;
+        header_offset(header_cycle - stop_cycle);
       end
       last_write_addr = aw_addr;
       last_write_data = w_data;
@@ -325,6 +349,14 @@ class win_scoreboard;
                              model.slots_used()));
   endfunction
 
+  // a result header of the window's job close to a stop's cycle p
+  function void header_offset(int offset);
+    if (offset < -1 || offset > 1) return;
+    cov_offset = offset;
+    offset_cg.sample();
+    offsets_seen[offset + 1]++;
+  endfunction
+
   function void check_read(int cycle, bit [14:0] addr, bit [31:0] data, bit [1:0] resp);
     bit [31:0] want, known;
     bit [1:0] want_resp;
@@ -347,6 +379,7 @@ class win_scoreboard;
     cov_stop = beats[0][17];
     cov_corrected = beats[0][12];
     cov_count = beats[1][39:32];
+    cov_short = (cov_count < model.c) + 2 * (cov_count < model.w);
     window_cg.sample();
     if (bound_win != null && head.window == bound_win.number) finish_bound(cycle);
   endfunction

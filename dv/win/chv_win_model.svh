@@ -32,14 +32,15 @@ class win_window;
   bit bad;
 endclass
 
-// Transaction-level model of chv_win_top, written from the interface specification.
-// Call, for every cycle c in order: host_write() for a write performed in c (an IRQ_STATUS clear
-// before the transfers of c, any other write after them, as its effect starts in c + 1), then
-// round_beat(), res_beat(), dec_write(), dec_response(), synd_beat() and commit_beat() for the
-// transfers of c, then tick(c). The model keeps the expected m_axil writes, syndrome packets and
-// commit packets in queues that synd_beat(), commit_beat() and dec_write() compare against, and
-// the registers, frame, counters and interrupt bits that read() returns. Inputs whose cycle the
-// specification leaves open (the end of the start check) are taken from what the ports show.
+// transaction-level model of chv_win_top, written from the interface specification.
+// For every cycle c in order: irq_clear() for an IRQ_STATUS write performed in c, begin_cycle(c),
+// then round_beat(), res_beat(), dec_write() (first cycle a write is offered), dec_response(),
+// synd_beat() and commit_beat() for the transfers of c, then tick(c), then host_write() for any other
+// register write performed in c, whose effect starts in c + 1. Expected m_axil writes, syndrome
+// packets and commit packets wait in writes, synd and commits; dec_write(), synd_beat() and
+// commit_beat() compare against them and return an error text or "". read() predicts a register and
+// the mask of its bits known at that time. Where the specification leaves a cycle open (the end of
+// the start check), the model takes it from what the ports show.
 class win_model;
   // settings and map
   int m, n, w, c, vars;
@@ -115,6 +116,7 @@ class win_model;
 
   // registers
   bit [7:0] irq_status;
+  bit [7:0] irq_pending;
   bit [7:0] irq_unknown;
   int irq_unsure_until;
   bit [31:0] cnt_rounds, cnt_bad, cnt_dropped, cnt_windows, cnt_failed, cnt_stale, cnt_timeouts;
@@ -168,6 +170,7 @@ class win_model;
     synd.delete();
     commits.delete();
     irq_status = 0;
+    irq_pending = 0;
     irq_unknown = 0;
     irq_unsure_until = -1;
     {cnt_rounds, cnt_bad, cnt_dropped, cnt_windows, cnt_failed, cnt_stale, cnt_timeouts} = 0;
@@ -196,9 +199,9 @@ class win_model;
         writes.size() > 0 || state == ST_CHECK;
   endfunction
 
+  // a bit is set in the cycle after its event, where begin_cycle() moves it into irq_status
   function void raise(int bit_index, int cycle, int unsure = 0);
-    irq_status[bit_index] = 1;
-    irq_unknown[bit_index] = 0;
+    irq_pending[bit_index] = 1;
     if (unsure > 0 && cycle + unsure > irq_unsure_until) irq_unsure_until = cycle + unsure;
   endfunction
 
@@ -278,11 +281,18 @@ class win_model;
     return text;
   endfunction
 
-  // an IRQ_STATUS clear performed in cycle, ahead of that cycle's events
+  // an IRQ_STATUS clear performed in cycle, ahead of begin_cycle(), so that a bit set in the same
+  // cycle stays set
   function void irq_clear(int cycle, bit [7:0] data);
     bit [7:0] racing = unsure(cycle) ? data : 8'd0;
     irq_status &= ~data;
-    irq_unknown |= racing;
+    irq_unknown = (irq_unknown | racing) & ~irq_pending;
+  endfunction
+
+  function void begin_cycle(int cycle);
+    irq_status |= irq_pending;
+    irq_unknown &= ~irq_pending;
+    irq_pending = 0;
   endfunction
 
   // predicted read data and the mask of its bits that are known now
@@ -325,7 +335,7 @@ class win_model;
       end
       REG_IRQ_STATUS: begin
         data = irq_status;
-        known = {24'hffffff, ~irq_unknown};
+        known = {24'hffffff, ~(irq_unknown | irq_pending)};
         if (unsure(cycle)) known = 32'hffff_ff00;
       end
       REG_IRQ_ENABLE: data = irq_enable;
@@ -513,7 +523,7 @@ class win_model;
       ref_bad = round_bad;
       ref_loaded = 1;
       t0 = 1;
-      prev_end = cycle + round_beats();
+      prev_end = cycle + round_beats() + 8;
       if (last_seen) end_without_window();
     end
     try_form(cycle);

@@ -404,33 +404,40 @@ class win_tests;
     env.write_reg(REG_STOP, 1, 0);
   endtask
 
-  // a stop and a result header in the same cycle
+  // a stop and a result header in the same cycle, with the header released at a sweep of offsets
+  // from the STOP write until a header was accepted in the stop's own cycle
   task automatic stop_result();
-    for (int k = 0; k < 8; k++) begin
+    for (int k = 0; k < 40 && (k < 6 || env.sb.offsets_seen[1] == 0); k++) begin
       win_stream s = make(1);
       win_model model = env.sb.model;
       if (!s.randomize() with { bad_pct == 0; m <= 64; n <= 64; rounds inside {[20:40]}; w <= 3;
                                  w * (n + m) + m + pad <= VARS_MAX; })
         win_log::error("stream randomize failed");
       env.knobs.res_delay = 0;
+      env.knobs.res_gap_pct = 0;
+      env.knobs.dec_b_delay = 0;
       env.responder.silent = 1;
       env.configure(s);
       env.start_stream();
       env.queue_rounds(s);
       for (int guard = 0; guard < 200000 && !(model.phase == model.PH_JOB && env.responder.results.size() > 0); guard++)
         @(posedge ctl.clk);
-      // the response follows the write by one cycle, so the header is offered two cycles after the write starts
       fork
         env.write_reg(REG_STOP, 1, 0);
         begin
-          repeat (win_knobs::pick(1, 4)) @(posedge ctl.clk);
+          repeat (k % 5) @(posedge ctl.clk);
           env.responder.silent = 0;
         end
       join
       env.wait_end();
       env.check_registers();
       env.knobs.res_delay = 30;
+      env.knobs.res_gap_pct = 10;
+      env.knobs.dec_b_delay = 3;
     end
+    if (env.sb.offsets_seen[1] == 0) win_log::error("no result header in the cycle of a stop");
+    win_log::info($sformatf("result headers one cycle before, in and after the stop's cycle: %0d %0d %0d",
+                            env.sb.offsets_seen[0], env.sb.offsets_seen[1], env.sb.offsets_seen[2]));
   endtask
 
   // settings and map writes while running are refused
@@ -480,6 +487,7 @@ class win_model_check;
 
   function void step(int count = 1);
     repeat (count) begin
+      model.begin_cycle(cycle);
       model.tick(cycle);
       cycle++;
     end
@@ -601,6 +609,7 @@ class win_model_check;
     expect_commit('{64'h0000_0000_0501_cf03, 64'h0000_0002_0000_0000, 64'h0});
     model.read(cycle, REG_CNT_STALE, data, resp, known);
     if (data != 1) win_log::error($sformatf("model self-test: CNT_STALE %0d", data));
+    step();
     if (model.irq_status != 8'b1011_0111) win_log::error($sformatf("model self-test: IRQ_STATUS %b", model.irq_status));
     if (model.writes.size() + model.synd.size() + model.commits.size() != 0)
       win_log::error("model self-test: expectations left over");
