@@ -84,6 +84,8 @@ module chv_win_seq (
   localparam SLOT_W = `CHV_WIN_SLOT_W;
   localparam W_MAX = `CHV_WIN_W_MAX;
   localparam TIMER_W = `CHV_WIN_TIMEOUT_W + 8;
+  localparam HELD = 4;
+  localparam HELD_W = 2;
 
   // window phases
   localparam PHASE_W = 4;
@@ -121,6 +123,12 @@ module chv_win_seq (
   reg header_taken_reg;
   reg cur_dead_reg;
   reg packet_pending_reg;
+
+  // tags of dead packets that wait behind a presented one
+  reg [HELD*TAG_W-1:0] held_tags_reg;
+  reg [HELD_W-1:0] held_read_reg;
+  reg [HELD_W-1:0] held_write_reg;
+  reg [HELD_W:0] held_count_reg;
   reg build_current_reg;
 
   // timer
@@ -167,11 +175,22 @@ module chv_win_seq (
   wire in_wait = (phase_reg == PH_WAIT) & running;
   wire ref_arrived = ref_pending_reg & ~avail_none;
   wire ref_start = in_wait & ~stop_req & ref_arrived;
+  wire [ROUND_W-1:0] t0_now = ref_arrived ? {{(ROUND_W - 1) {1'b0}}, 1'b1} : t0_reg;
   wire empty_end = ~ref_pending_reg & last_received & avail_none;
+  wire held_full = (held_count_reg == HELD);
+  wire held_any = (held_count_reg != {(HELD_W + 1) {1'b0}});
   wire form = in_wait & ~ref_pending_reg & ~empty_end & (avail_full | last_received) & sub_ready &
-      ~packet_pending_reg & ~stop_req;
+      ~(packet_pending_reg & held_full) & ~stop_req;
 
-  wire packet_start = packet_pending_reg & build_ready & ~build_start_reg;
+  // Packets go out in window order. A window formed while the previous window's
+  // packet has not started parks that packet's tag, because the decoder takes a
+  // presented packet only after the next submit, and waiting for it would hang.
+  wire build_free = build_ready & ~build_start_reg & ~ref_start & (phase_reg != PH_REF) &
+      (phase_reg != PH_REF_LOAD);
+  wire held_start = held_any & build_free;
+  wire packet_start = packet_pending_reg & ~held_any & build_free;
+  wire held_push = form & packet_pending_reg & ~packet_start;
+  wire [TAG_W-1:0] held_head = held_tags_reg[held_read_reg*TAG_W+:TAG_W];
 
   // timer, hit in cycle s + 256 T where s is the response cycle before sub_done
   wire [TIMER_W-1:0] timer_last = {cfg_timeout, 8'h00} - 1'b1;
@@ -296,9 +315,6 @@ module chv_win_seq (
       if (cmt_req_reg) begin
         t0_reg <= t0_reg + {{(ROUND_W - W_W) {1'b0}}, cmt_count_reg};
       end
-      if (ref_load_reg) begin
-        t0_reg <= t0_reg + 1'b1;
-      end
 
       if (stop_now) begin
         state_reg <= `CHV_WIN_STATE_STOP;
@@ -316,10 +332,10 @@ module chv_win_seq (
         PH_WAIT: begin
           if (ref_start) begin
             ref_pending_reg <= 1'b0;
+            t0_reg <= {{(ROUND_W - 1) {1'b0}}, 1'b1};
             if (slot_bad[0]) begin
               // a bad reference round leaves the reference at zero
               ref_bad_reg <= 1'b1;
-              t0_reg <= t0_reg + 1'b1;
             end else begin
               build_start_reg <= 1'b1;
               phase_reg <= PH_REF;
@@ -404,13 +420,17 @@ module chv_win_seq (
         build_start_reg <= 1'b1;
         build_current_reg <= 1'b1;
       end
+      if (held_start) begin
+        build_start_reg   <= 1'b1;
+        build_current_reg <= 1'b0;
+      end
+      if (held_push) begin
+        packet_pending_reg <= 1'b0;
+      end
 
       if (decide || decide_stop || decide_empty) begin
         cmt_req_reg <= 1'b1;
         phase_reg   <= PH_DECIDE;
-      end
-      if (decide_stop || decide_empty) begin
-        packet_pending_reg <= 1'b0;
       end
 
       if (stream_start) begin
@@ -423,9 +443,31 @@ module chv_win_seq (
         stop_pending_reg <= 1'b0;
         stale_seen_reg <= 1'b0;
         cur_dead_reg <= 1'b1;
-        packet_pending_reg <= 1'b0;
         build_current_reg <= 1'b0;
       end
+    end
+  end
+
+  // parked tags, first in first out
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held_read_reg  <= {HELD_W{1'b0}};
+      held_write_reg <= {HELD_W{1'b0}};
+      held_count_reg <= {(HELD_W + 1) {1'b0}};
+    end else begin
+      if (held_push) begin
+        held_write_reg <= held_write_reg + 1'b1;
+      end
+      if (held_start) begin
+        held_read_reg <= held_read_reg + 1'b1;
+      end
+      held_count_reg <= held_count_reg + {{HELD_W{1'b0}}, held_push} - {{HELD_W{1'b0}}, held_start};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (held_push) begin
+      held_tags_reg[held_write_reg*TAG_W+:TAG_W] <= win_tag_reg;
     end
   end
 
@@ -482,6 +524,9 @@ module chv_win_seq (
       build_capture_reg <= {W_W{1'b0}};
       build_ref_only_reg <= 1'b1;
       build_tag_reg <= counter_reg;
+    end else if (held_start) begin
+      build_tag_reg <= held_head;
+      build_ref_only_reg <= 1'b0;
     end else if (packet_start) begin
       build_slot_reg <= win_slot_reg;
       build_real_reg <= win_real_reg;
@@ -520,7 +565,7 @@ module chv_win_seq (
       cmt_err_reg <= {`CHV_WIN_ERR_W{1'b0}};
       cmt_iter_reg <= {`CHV_WIN_ITER_W{1'b0}};
       cmt_trials_reg <= {`CHV_WIN_TRIALS_W{1'b0}};
-      cmt_round_reg <= t0_reg;
+      cmt_round_reg <= t0_now;
       cmt_count_reg <= {W_W{1'b0}};
       cmt_best_u_reg <= {`CHV_WIN_BEST_U_W{1'b0}};
     end else if (decide) begin
@@ -544,7 +589,8 @@ module chv_win_seq (
   // outputs
   // the stopping state shows from cycle p, in which the stop request arrives
   assign seq_state = stop_now ? `CHV_WIN_STATE_STOP : state_reg;
-  assign t0 = t0_reg;
+  // t0 is 1 from the cycle after the reference round's TLAST, before its load
+  assign t0 = t0_now;
   assign next_tag = counter_reg;
   assign sub_req = sub_req_reg;
   assign sub_abort = sub_abort_reg;
