@@ -242,7 +242,12 @@ bind chv_win_top chv_win_top_sva u_top_sva (
     .cmt_header_only(cmt_header_only),
     .cmt_final(cmt_final),
     .cmt_round(cmt_round),
-    .cmt_count(cmt_count)
+    .cmt_count(cmt_count),
+    .build_start(build_start),
+    .build_ref_only(build_ref_only),
+    .build_done(build_done),
+    .ring_wr_en(ring_wr_en),
+    .ring_wr_addr(ring_wr_addr)
 );
 
 `default_nettype wire

@@ -161,7 +161,10 @@ module chv_win_seq_sva (
   ) == 32'd0 && t0 == 32'd1 && cfg_ref_mode));
 
   reference_round_once :
-  assert property (ref_load |-> t0 == 32'd0 && cfg_ref_mode);
+  assert property (ref_load |-> t0 == 32'd1 && cfg_ref_mode);
+
+  reference_round_freed :
+  assert property (cfg_ref_mode && running && rounds_done != '0 |-> t0 != '0);
 
   // committed rounds, C in a full window and L - t0 in the final one
   committed_count :

@@ -36,22 +36,27 @@ module chv_win_top_sva (
     input wire        m_axis_commit_tvalid,
     input wire        m_axis_commit_tready,
 
-    input wire [      `CHV_WIN_M_W-1:0] cfg_m,
-    input wire [      `CHV_WIN_N_W-1:0] cfg_n,
-    input wire [      `CHV_WIN_W_W-1:0] cfg_w,
-    input wire [   `CHV_WIN_VARS_W-1:0] cfg_vars,
-    input wire [                  31:0] cfg_dec_base,
-    input wire [`CHV_WIN_TIMEOUT_W-1:0] cfg_timeout,
-    input wire                          stream_start,
-    input wire                          stop_req,
-    input wire [  `CHV_WIN_STATE_W-1:0] seq_state,
-    input wire                          ref_load,
-    input wire [  `CHV_WIN_ROUND_W-1:0] rounds_done,
-    input wire                          cmt_req,
-    input wire                          cmt_header_only,
-    input wire                          cmt_final,
-    input wire [  `CHV_WIN_ROUND_W-1:0] cmt_round,
-    input wire [      `CHV_WIN_W_W-1:0] cmt_count
+    input wire [        `CHV_WIN_M_W-1:0] cfg_m,
+    input wire [        `CHV_WIN_N_W-1:0] cfg_n,
+    input wire [        `CHV_WIN_W_W-1:0] cfg_w,
+    input wire [     `CHV_WIN_VARS_W-1:0] cfg_vars,
+    input wire [                    31:0] cfg_dec_base,
+    input wire [  `CHV_WIN_TIMEOUT_W-1:0] cfg_timeout,
+    input wire                            stream_start,
+    input wire                            stop_req,
+    input wire [    `CHV_WIN_STATE_W-1:0] seq_state,
+    input wire                            ref_load,
+    input wire [    `CHV_WIN_ROUND_W-1:0] rounds_done,
+    input wire                            cmt_req,
+    input wire                            cmt_header_only,
+    input wire                            cmt_final,
+    input wire [    `CHV_WIN_ROUND_W-1:0] cmt_round,
+    input wire [        `CHV_WIN_W_W-1:0] cmt_count,
+    input wire                            build_start,
+    input wire                            build_ref_only,
+    input wire                            build_done,
+    input wire                            ring_wr_en,
+    input wire [`CHV_WIN_RING_ADDR_W-1:0] ring_wr_addr
 );
 
   localparam SLOTS = `CHV_WIN_SLOTS;
@@ -385,6 +390,31 @@ module chv_win_top_sva (
   abort_not_late :
   assert property (job_submitted && running && !header_taken &&
       since_submit == 64'({cfg_timeout, 8'h00}) |-> ##2 (m_axil_awvalid && abort_addr));
+
+  // the reference load reads slot 0 before a round can be written there again, and
+  // ends within ceil(m / 64) + 8 cycles of the reference round's TLAST
+  logic        loading;
+  logic [31:0] load_cycles;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      loading <= 1'b0;
+      load_cycles <= 32'd0;
+    end else begin
+      load_cycles <= (rounds_done == 32'd0) ? 32'd0 : load_cycles + 32'd1;
+      if (build_start && build_ref_only) begin
+        loading <= 1'b1;
+      end else if (build_done) begin
+        loading <= 1'b0;
+      end
+    end
+  end
+
+  load_before_slot_reuse :
+  assert property (loading |-> !(ring_wr_en && ring_wr_addr < `CHV_WIN_ROUND_WORDS));
+
+  load_in_time :
+  assert property (ref_load |-> load_cycles <= 32'((cfg_m + 63) / 64) + 32'd8);
 
   // rounds count the cycle after their TLAST
   round_arrival :
