@@ -324,6 +324,9 @@ module chv_win_seq (
       if (res_header) begin
         header_taken_reg <= 1'b1;
       end
+      if (header_accept) begin
+        cur_dead_reg <= 1'b1;
+      end
       if (stale_match) begin
         stale_seen_reg <= 1'b1;
       end
