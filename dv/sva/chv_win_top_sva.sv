@@ -231,6 +231,9 @@ module chv_win_top_sva (
         job_submitted <= 1'b1;
         since_submit  <= 64'd1;
       end
+      if (stream_start) begin
+        job_submitted <= 1'b0;
+      end
 
       // cycles before the first own beat count as waiting only if the result comes first
       if (early_wait) begin
