@@ -350,7 +350,6 @@ module chv_win_seq (
             cur_dead_reg <= 1'b0;
             build_current_reg <= 1'b0;
             stale_seen_reg <= 1'b0;
-            sub_req_reg <= 1'b1;
             sub_abort_reg <= 1'b0;
             phase_reg <= PH_SUBMIT;
           end
@@ -595,9 +594,11 @@ module chv_win_seq (
   // t0 is 1 from the cycle after the reference round's TLAST, before its load
   assign t0 = t0_now;
   assign next_tag = counter_reg;
-  assign sub_req = sub_req_reg;
-  assign sub_abort = sub_abort_reg;
-  assign sub_tag = win_tag_reg;
+  // The submit is requested in the formation cycle itself, so that its write is
+  // presented in the next cycle and a stop in that cycle finds it in progress.
+  assign sub_req = form | sub_req_reg;
+  assign sub_abort = ~form & sub_abort_reg;
+  assign sub_tag = form ? counter_reg : win_tag_reg;
   assign build_start = build_start_reg;
   assign build_slot = build_slot_reg;
   assign build_real = build_real_reg;
