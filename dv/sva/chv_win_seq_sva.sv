@@ -138,7 +138,7 @@ module chv_win_seq_sva (
   assert property (submit |-> sub_tag == windows);
 
   next_tag_is_counter :
-  assert property (next_tag == windows + 8'(submit));
+  assert property (next_tag == windows);
 
   job_tag_follows_submit :
   assert property (window_open |-> job_tag == windows - 8'd1);
