@@ -71,8 +71,8 @@ module chv_win_intake (
   // in the cycle of stop_req, one cycle before the state shows it.
   wire take_rounds = (seq_state == `CHV_WIN_STATE_RUN) && !stop_req && !last_received_reg;
 
-  // stream_start holds the port for its cycle because the state turns to running one cycle later
-  wire ready_base = ready_ok_reg && !checking && !stream_start;
+  // checking lasts through the stream_start cycle, so the port holds until the state is running
+  wire ready_base = ready_ok_reg && !checking;
   wire ready_first = !take_rounds || !ring_full;
 
   assign s_axis_round_tready = ready_base && (in_packet_reg || ready_first);
