@@ -394,6 +394,22 @@ module chv_win_top_sva (
   assert property (job_submitted && running && !header_taken &&
       since_submit == 64'({cfg_timeout, 8'h00}) |-> ##2 (m_axil_awvalid && abort_addr));
 
+  // no submit after a stop request, up to the next start
+  logic stopped;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || stream_start) begin
+      stopped <= 1'b0;
+    end else if (stop_req) begin
+      stopped <= 1'b1;
+    end
+  end
+
+  no_submit_after_stop :
+  assert property ((stopped || stop_req) && m_axil_awvalid && !aw_done && !$past(
+      m_axil_awvalid
+  ) |-> !submit_addr);
+
   // the reference load reads slot 0 before a round can be written there again, and
   // ends within ceil(m / 64) + 8 cycles of the reference round's TLAST
   logic        loading;
