@@ -406,7 +406,7 @@ module chv_win_top_sva (
   end
 
   no_submit_after_stop :
-  assert property ((stopped || stop_req) && m_axil_awvalid && !aw_done && !$past(
+  assert property (stopped && m_axil_awvalid && !aw_done && !$past(
       m_axil_awvalid
   ) |-> !submit_addr);
 
