@@ -89,7 +89,9 @@ Signal              From, to             Meaning
                                          running
 ``seq_state``       seq, regs, intake,   ``STATE_IDLE``, ``STATE_RUN`` or
                     top                  ``STATE_STOP``; regs reports
-                                         ``STATE_CHECK`` while ``checking``
+                                         ``STATE_CHECK`` while ``checking``;
+                                         combinational, ``STATE_STOP`` from
+                                         cycle p
 ==================  ===================  ======================================
 
 Intake and ring
@@ -99,7 +101,9 @@ Intake and ring
 Signal                From, to             Meaning
 ====================  ===================  ====================================
 ``t0``                seq, intake, regs    first round not committed,
-                                           ``ROUND_W`` bits
+                                           ``ROUND_W`` bits; in reference
+                                           mode 1 from the cycle after the
+                                           reference round's ``TLAST``
 ``rounds_in``         intake, regs         rounds whose first beat was taken
 ``rounds_done``       intake, seq          rounds whose ``TLAST`` was taken
 ``last_received``     intake, seq, regs    the round with the last flag is
@@ -127,7 +131,9 @@ Window, submit and timeout
 Signal                From, to             Meaning
 ====================  ===================  ====================================
 ``sub_req``           seq, submit          write the tag to ``JOB_SUBMIT``
-                                           (``sub_abort`` low) or ``ABORT``
+                                           (``sub_abort`` low) or ``ABORT``;
+                                           combinational in the formation
+                                           cycle for a submit
 ``sub_abort``,        seq, submit          held with ``sub_req``
 ``sub_tag``
 ``sub_ready``         submit, seq          no write in progress
@@ -166,8 +172,10 @@ Signal                From, to             Meaning
 ``build_done``        build, seq           packet's last beat sent or load
                                            finished
 ``build_busy``        build, regs          a packet is in progress
-``job_dead``          seq, build           level: complete the current packet
-                                           with zero beats
+``job_dead``          seq, build           level, combinational: complete the
+                                           current packet with zero beats;
+                                           high from the cycle of the header,
+                                           the timeout or the stop
 ``reference``         commit, build        ``M_ROUND_MAX`` bits
 ``boundary``          build, commit        ``M_ROUND_MAX`` bits
 ``ring_rd_en``,       build, top           ring read port, enable and address
@@ -191,6 +199,12 @@ the remaining beats of the packet as zeros. ``build_ready`` stays low until
 that packet has ended, so a held packet holds back the next window's packet
 but not its submit.
 
+The sequencer can form a window while the previous window's packet has not
+started behind a held one. That packet's job is dead by then, so the
+sequencer parks only its tag, up to four, and later starts it with
+``job_dead`` high. Packets leave in window order and none is dropped, not even
+by a stop. A fifth parked tag would hold back the next formation.
+
 A reference load is accepted while a dead packet of an earlier stream is
 still presented, because in reference mode the decoder takes that packet only
 after the next submit, which follows the load. The load uses the read
@@ -209,6 +223,8 @@ Signal                From, to             Meaning
                                            timeout cycle
 ``job_tag``           seq, scatter         outstanding tag
 ``job_commit``        seq, scatter         C' of the outstanding window
+``header_accept``     scatter, seq         combinational: the job's first beat
+                                           is taken in this cycle
 ``res_header``        scatter, seq         the job's first beat was accepted,
                                            in the cycle after its transfer
 ``res_done``          scatter, seq         the job's packet has been processed
