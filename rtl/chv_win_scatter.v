@@ -58,7 +58,6 @@ module chv_win_scatter (
   localparam [2:0] PK_EXTRA = 3'd3;
   localparam [2:0] PK_STALE = 3'd4;
 
-  reg                          live_reg;
   reg  [                  2:0] packet_reg;
   reg                          format_bad_reg;
   reg                          follows_reg;
@@ -95,22 +94,29 @@ module chv_win_scatter (
   wire [                 63:0] below;
   wire [                 63:0] lowest;
   wire [                 63:0] rest;
-  wire                         many;
   reg  [                  5:0] lowest_index;
 
+  // the same on the next holding register, for a registered ready
+  wire [                 63:0] hold_next;
+  wire [                 63:0] next_prefix         [0:6];
+  wire                         next_many;
+  reg                          tready_reg;
+
   assign prefix[0] = hold_reg;
+  assign next_prefix[0] = hold_next;
 
   genvar level;
   generate
     for (level = 0; level < 6; level = level + 1) begin : g_prefix
       assign prefix[level+1] = prefix[level] | (prefix[level] << (1 << level));
+      assign next_prefix[level+1] = next_prefix[level] | (next_prefix[level] << (1 << level));
     end
   endgenerate
 
-  assign below  = {prefix[6][62:0], 1'b0};
+  assign below = {prefix[6][62:0], 1'b0};
   assign lowest = hold_reg & ~below;
-  assign rest   = hold_reg & below;
-  assign many   = |rest;
+  assign rest = hold_reg & below;
+  assign next_many = |(hold_next &{next_prefix[6][62:0], 1'b0});
 
   integer bit_index;
   integer code_bit;
@@ -127,7 +133,7 @@ module chv_win_scatter (
   end
 
   // beats, one a cycle unless more than one set bit is left to walk
-  wire tready = live_reg & ~many;
+  wire tready = tready_reg;
   wire fire = s_axis_res_tvalid & tready;
   wire first = (packet_reg == PK_FIRST);
   wire match = job_live & (s_axis_res_tuser == job_tag);
@@ -150,7 +156,6 @@ module chv_win_scatter (
   // packet framing and header
   always @(posedge clk) begin
     if (!rst_n) begin
-      live_reg <= 1'b0;
       packet_reg <= PK_FIRST;
       format_bad_reg <= 1'b0;
       follows_reg <= 1'b0;
@@ -161,7 +166,6 @@ module chv_win_scatter (
       vars_left_reg <= {VARS_W{1'b0}};
       beat_reg <= {BEAT_W{1'b0}};
     end else begin
-      live_reg   <= 1'b1;
       header_reg <= 1'b0;
       stale_reg  <= 1'b0;
       if (done_reg) begin
@@ -259,17 +263,19 @@ module chv_win_scatter (
       hold_beat_reg <= {BEAT_W{1'b0}};
       lookup_reg <= 1'b0;
       lookup_half_reg <= 1'b0;
+      tready_reg <= 1'b0;
     end else begin
       lookup_reg <= |hold_reg;
       lookup_half_reg <= lowest_index[0];
+      hold_reg <= hold_next;
+      tready_reg <= ~next_many;
       if (correction_beat) begin
-        hold_reg <= s_axis_res_tdata & vars_mask;
         hold_beat_reg <= beat_reg;
-      end else begin
-        hold_reg <= rest;
       end
     end
   end
+
+  assign hold_next   = correction_beat ? (s_axis_res_tdata & vars_mask) : rest;
 
   assign map_rd_en   = |hold_reg;
   assign map_rd_addr = {hold_beat_reg, lowest_index[5:1]};

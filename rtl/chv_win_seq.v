@@ -164,22 +164,29 @@ module chv_win_seq (
   wire running = (state_reg == `CHV_WIN_STATE_RUN);
   wire stop_now = stop_req & running;
 
-  // rounds in the ring past t0, and the window they allow
-  wire [ROUND_W-1:0] avail = rounds_done - t0_reg;
-  wire avail_full = (avail >= {{(ROUND_W - W_W) {1'b0}}, cfg_w});
-  wire avail_over = (avail > {{(ROUND_W - W_W) {1'b0}}, cfg_w});
-  wire avail_none = (avail == {ROUND_W{1'b0}});
-  wire final_window = last_received & ~avail_over;
-  wire [W_W-1:0] final_count = avail[W_W-1:0];
+  // Rounds in the ring past t0, from registered copies, so that the formation
+  // does not follow the 32-bit difference in its own cycle. Rounds only arrive,
+  // so a copy one cycle old gives a window that was already formable. A copy
+  // taken as t0 moved is stale and waits one more cycle.
+  reg [ROUND_W-1:0] avail_reg;
+  reg last_reg;
+  reg t0_moved_reg;
 
-  wire in_wait = (phase_reg == PH_WAIT) & running;
-  wire ref_arrived = ref_pending_reg & ~avail_none;
+  wire avail_full = (avail_reg >= {{(ROUND_W - W_W) {1'b0}}, cfg_w});
+  wire avail_over = (avail_reg > {{(ROUND_W - W_W) {1'b0}}, cfg_w});
+  wire avail_none = (avail_reg == {ROUND_W{1'b0}});
+  wire final_window = last_reg & ~avail_over;
+  wire [W_W-1:0] final_count = avail_reg[W_W-1:0];
+
+  wire in_wait = (phase_reg == PH_WAIT) & running & ~t0_moved_reg;
+  // while the reference round is pending rounds_done is 0 or 1
+  wire ref_arrived = ref_pending_reg & rounds_done[0];
   wire ref_start = in_wait & ~stop_req & ref_arrived;
   wire [ROUND_W-1:0] t0_now = ref_arrived ? {{(ROUND_W - 1) {1'b0}}, 1'b1} : t0_reg;
-  wire empty_end = ~ref_pending_reg & last_received & avail_none;
+  wire empty_end = ~ref_pending_reg & last_reg & avail_none;
   wire held_full = (held_count_reg == HELD);
   wire held_any = (held_count_reg != {(HELD_W + 1) {1'b0}});
-  wire form = in_wait & ~ref_pending_reg & ~empty_end & (avail_full | last_received) & sub_ready &
+  wire form = in_wait & ~ref_pending_reg & ~empty_end & (avail_full | last_reg) & sub_ready &
       ~(packet_pending_reg & held_full) & ~stop_req;
 
   // Packets go out in window order. A window formed while the previous window's
@@ -447,6 +454,18 @@ module chv_win_seq (
         cur_dead_reg <= 1'b1;
         build_current_reg <= 1'b0;
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      avail_reg <= {ROUND_W{1'b0}};
+      last_reg <= 1'b0;
+      t0_moved_reg <= 1'b1;
+    end else begin
+      avail_reg <= rounds_done - t0_reg;
+      last_reg <= last_received;
+      t0_moved_reg <= cmt_req_reg | ref_start | stream_start;
     end
   end
 

@@ -191,7 +191,6 @@ bind chv_win_scatter chv_win_scatter_sva u_scatter_sva (
     .map_rd_en(map_rd_en),
     .map_rd_addr(map_rd_addr),
     .map_rd_data(map_rd_data),
-    .live_reg(live_reg),
     .hold_reg(hold_reg),
     .hold_beat_reg(hold_beat_reg)
 );

@@ -34,7 +34,6 @@ module chv_win_scatter_sva (
     input wire [`CHV_WIN_MAP_ADDR_W-1:0] map_rd_addr,
     input wire [                   63:0] map_rd_data,
 
-    input wire                       live_reg,
     input wire [               63:0] hold_reg,
     input wire [`CHV_WIN_BEAT_W-1:0] hold_beat_reg
 );
@@ -168,7 +167,7 @@ module chv_win_scatter_sva (
 
   // ready from registers alone, low while more than one set bit is left
   ready_rule :
-  assert property (settled |-> s_axis_res_tready == (live_reg && $countones(hold_reg) <= 1));
+  assert property (settled |-> s_axis_res_tready == ($countones(hold_reg) <= 1));
 
   // tag match only for a live job
   header_for_live_job :
