@@ -84,6 +84,8 @@ module chv_win_seq (
   localparam SLOT_W = `CHV_WIN_SLOT_W;
   localparam W_MAX = `CHV_WIN_W_MAX;
   localparam TIMER_W = `CHV_WIN_TIMEOUT_W + 8;
+  localparam HELD = 4;
+  localparam HELD_W = 2;
 
   // window phases
   localparam PHASE_W = 4;
@@ -121,6 +123,12 @@ module chv_win_seq (
   reg header_taken_reg;
   reg cur_dead_reg;
   reg packet_pending_reg;
+
+  // tags of dead packets that wait behind a presented one
+  reg [HELD*TAG_W-1:0] held_tags_reg;
+  reg [HELD_W-1:0] held_read_reg;
+  reg [HELD_W-1:0] held_write_reg;
+  reg [HELD_W:0] held_count_reg;
   reg build_current_reg;
 
   // timer
@@ -156,22 +164,40 @@ module chv_win_seq (
   wire running = (state_reg == `CHV_WIN_STATE_RUN);
   wire stop_now = stop_req & running;
 
-  // rounds in the ring past t0, and the window they allow
-  wire [ROUND_W-1:0] avail = rounds_done - t0_reg;
-  wire avail_full = (avail >= {{(ROUND_W - W_W) {1'b0}}, cfg_w});
-  wire avail_over = (avail > {{(ROUND_W - W_W) {1'b0}}, cfg_w});
-  wire avail_none = (avail == {ROUND_W{1'b0}});
-  wire final_window = last_received & ~avail_over;
-  wire [W_W-1:0] final_count = avail[W_W-1:0];
+  // Rounds in the ring past t0, from registered copies, so that the formation
+  // does not follow the 32-bit difference in its own cycle. Rounds only arrive,
+  // so a copy one cycle old gives a window that was already formable. A copy
+  // taken as t0 moved is stale and waits one more cycle.
+  reg [ROUND_W-1:0] avail_reg;
+  reg last_reg;
+  reg t0_moved_reg;
 
-  wire in_wait = (phase_reg == PH_WAIT) & running;
-  wire ref_arrived = ref_pending_reg & ~avail_none;
+  wire avail_full = (avail_reg >= {{(ROUND_W - W_W) {1'b0}}, cfg_w});
+  wire avail_over = (avail_reg > {{(ROUND_W - W_W) {1'b0}}, cfg_w});
+  wire avail_none = (avail_reg == {ROUND_W{1'b0}});
+  wire final_window = last_reg & ~avail_over;
+  wire [W_W-1:0] final_count = avail_reg[W_W-1:0];
+
+  wire in_wait = (phase_reg == PH_WAIT) & running & ~t0_moved_reg;
+  // while the reference round is pending rounds_done is 0 or 1
+  wire ref_arrived = ref_pending_reg & rounds_done[0];
   wire ref_start = in_wait & ~stop_req & ref_arrived;
-  wire empty_end = ~ref_pending_reg & last_received & avail_none;
-  wire form = in_wait & ~ref_pending_reg & ~empty_end & (avail_full | last_received) & sub_ready &
-      ~packet_pending_reg & ~stop_req;
+  wire [ROUND_W-1:0] t0_now = ref_arrived ? {{(ROUND_W - 1) {1'b0}}, 1'b1} : t0_reg;
+  wire empty_end = ~ref_pending_reg & last_reg & avail_none;
+  wire held_full = (held_count_reg == HELD);
+  wire held_any = (held_count_reg != {(HELD_W + 1) {1'b0}});
+  wire form = in_wait & ~ref_pending_reg & ~empty_end & (avail_full | last_reg) & sub_ready &
+      ~(packet_pending_reg & held_full) & ~stop_req;
 
-  wire packet_start = packet_pending_reg & build_ready & ~build_start_reg;
+  // Packets go out in window order. A window formed while the previous window's
+  // packet has not started parks that packet's tag, because the decoder takes a
+  // presented packet only after the next submit, and waiting for it would hang.
+  wire build_free = build_ready & ~build_start_reg & ~ref_start & (phase_reg != PH_REF) &
+      (phase_reg != PH_REF_LOAD);
+  wire held_start = held_any & build_free;
+  wire packet_start = packet_pending_reg & ~held_any & build_free;
+  wire held_push = form & packet_pending_reg & ~packet_start;
+  wire [TAG_W-1:0] held_head = held_tags_reg[held_read_reg*TAG_W+:TAG_W];
 
   // timer, hit in cycle s + 256 T where s is the response cycle before sub_done
   wire [TIMER_W-1:0] timer_last = {cfg_timeout, 8'h00} - 1'b1;
@@ -296,9 +322,6 @@ module chv_win_seq (
       if (cmt_req_reg) begin
         t0_reg <= t0_reg + {{(ROUND_W - W_W) {1'b0}}, cmt_count_reg};
       end
-      if (ref_load_reg) begin
-        t0_reg <= t0_reg + 1'b1;
-      end
 
       if (stop_now) begin
         state_reg <= `CHV_WIN_STATE_STOP;
@@ -308,6 +331,9 @@ module chv_win_seq (
       if (res_header) begin
         header_taken_reg <= 1'b1;
       end
+      if (header_accept) begin
+        cur_dead_reg <= 1'b1;
+      end
       if (stale_match) begin
         stale_seen_reg <= 1'b1;
       end
@@ -316,10 +342,10 @@ module chv_win_seq (
         PH_WAIT: begin
           if (ref_start) begin
             ref_pending_reg <= 1'b0;
+            t0_reg <= {{(ROUND_W - 1) {1'b0}}, 1'b1};
             if (slot_bad[0]) begin
               // a bad reference round leaves the reference at zero
               ref_bad_reg <= 1'b1;
-              t0_reg <= t0_reg + 1'b1;
             end else begin
               build_start_reg <= 1'b1;
               phase_reg <= PH_REF;
@@ -331,7 +357,6 @@ module chv_win_seq (
             cur_dead_reg <= 1'b0;
             build_current_reg <= 1'b0;
             stale_seen_reg <= 1'b0;
-            sub_req_reg <= 1'b1;
             sub_abort_reg <= 1'b0;
             phase_reg <= PH_SUBMIT;
           end
@@ -404,13 +429,17 @@ module chv_win_seq (
         build_start_reg <= 1'b1;
         build_current_reg <= 1'b1;
       end
+      if (held_start) begin
+        build_start_reg   <= 1'b1;
+        build_current_reg <= 1'b0;
+      end
+      if (held_push) begin
+        packet_pending_reg <= 1'b0;
+      end
 
       if (decide || decide_stop || decide_empty) begin
         cmt_req_reg <= 1'b1;
         phase_reg   <= PH_DECIDE;
-      end
-      if (decide_stop || decide_empty) begin
-        packet_pending_reg <= 1'b0;
       end
 
       if (stream_start) begin
@@ -423,9 +452,43 @@ module chv_win_seq (
         stop_pending_reg <= 1'b0;
         stale_seen_reg <= 1'b0;
         cur_dead_reg <= 1'b1;
-        packet_pending_reg <= 1'b0;
         build_current_reg <= 1'b0;
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      avail_reg <= {ROUND_W{1'b0}};
+      last_reg <= 1'b0;
+      t0_moved_reg <= 1'b1;
+    end else begin
+      avail_reg <= rounds_done - t0_reg;
+      last_reg <= last_received;
+      t0_moved_reg <= cmt_req_reg | ref_start | stream_start;
+    end
+  end
+
+  // parked tags, first in first out
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held_read_reg  <= {HELD_W{1'b0}};
+      held_write_reg <= {HELD_W{1'b0}};
+      held_count_reg <= {(HELD_W + 1) {1'b0}};
+    end else begin
+      if (held_push) begin
+        held_write_reg <= held_write_reg + 1'b1;
+      end
+      if (held_start) begin
+        held_read_reg <= held_read_reg + 1'b1;
+      end
+      held_count_reg <= held_count_reg + {{HELD_W{1'b0}}, held_push} - {{HELD_W{1'b0}}, held_start};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (held_push) begin
+      held_tags_reg[held_write_reg*TAG_W+:TAG_W] <= win_tag_reg;
     end
   end
 
@@ -482,6 +545,9 @@ module chv_win_seq (
       build_capture_reg <= {W_W{1'b0}};
       build_ref_only_reg <= 1'b1;
       build_tag_reg <= counter_reg;
+    end else if (held_start) begin
+      build_tag_reg <= held_head;
+      build_ref_only_reg <= 1'b0;
     end else if (packet_start) begin
       build_slot_reg <= win_slot_reg;
       build_real_reg <= win_real_reg;
@@ -520,7 +586,7 @@ module chv_win_seq (
       cmt_err_reg <= {`CHV_WIN_ERR_W{1'b0}};
       cmt_iter_reg <= {`CHV_WIN_ITER_W{1'b0}};
       cmt_trials_reg <= {`CHV_WIN_TRIALS_W{1'b0}};
-      cmt_round_reg <= t0_reg;
+      cmt_round_reg <= t0_now;
       cmt_count_reg <= {W_W{1'b0}};
       cmt_best_u_reg <= {`CHV_WIN_BEST_U_W{1'b0}};
     end else if (decide) begin
@@ -544,11 +610,14 @@ module chv_win_seq (
   // outputs
   // the stopping state shows from cycle p, in which the stop request arrives
   assign seq_state = stop_now ? `CHV_WIN_STATE_STOP : state_reg;
-  assign t0 = t0_reg;
+  // t0 is 1 from the cycle after the reference round's TLAST, before its load
+  assign t0 = t0_now;
   assign next_tag = counter_reg;
-  assign sub_req = sub_req_reg;
-  assign sub_abort = sub_abort_reg;
-  assign sub_tag = win_tag_reg;
+  // The submit is requested in the formation cycle itself, so that its write is
+  // presented in the next cycle and a stop in that cycle finds it in progress.
+  assign sub_req = form | sub_req_reg;
+  assign sub_abort = ~form & sub_abort_reg;
+  assign sub_tag = form ? counter_reg : win_tag_reg;
   assign build_start = build_start_reg;
   assign build_slot = build_slot_reg;
   assign build_real = build_real_reg;

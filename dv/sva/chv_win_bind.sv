@@ -191,7 +191,6 @@ bind chv_win_scatter chv_win_scatter_sva u_scatter_sva (
     .map_rd_en(map_rd_en),
     .map_rd_addr(map_rd_addr),
     .map_rd_data(map_rd_data),
-    .live_reg(live_reg),
     .hold_reg(hold_reg),
     .hold_beat_reg(hold_beat_reg)
 );
@@ -242,7 +241,12 @@ bind chv_win_top chv_win_top_sva u_top_sva (
     .cmt_header_only(cmt_header_only),
     .cmt_final(cmt_final),
     .cmt_round(cmt_round),
-    .cmt_count(cmt_count)
+    .cmt_count(cmt_count),
+    .build_start(build_start),
+    .build_ref_only(build_ref_only),
+    .build_done(build_done),
+    .ring_wr_en(ring_wr_en),
+    .ring_wr_addr(ring_wr_addr)
 );
 
 `default_nettype wire

@@ -138,7 +138,7 @@ module chv_win_seq_sva (
   assert property (submit |-> sub_tag == windows);
 
   next_tag_is_counter :
-  assert property (next_tag == windows + 8'(submit));
+  assert property (next_tag == windows);
 
   job_tag_follows_submit :
   assert property (window_open |-> job_tag == windows - 8'd1);
@@ -161,7 +161,10 @@ module chv_win_seq_sva (
   ) == 32'd0 && t0 == 32'd1 && cfg_ref_mode));
 
   reference_round_once :
-  assert property (ref_load |-> t0 == 32'd0 && cfg_ref_mode);
+  assert property (ref_load |-> t0 == 32'd1 && cfg_ref_mode);
+
+  reference_round_freed :
+  assert property (cfg_ref_mode && running && rounds_done != '0 |-> t0 != '0);
 
   // committed rounds, C in a full window and L - t0 in the final one
   committed_count :
