@@ -180,6 +180,9 @@ module tb_win_top;
                                model.writes.size(), model.synd.size(), model.commits.size(), model.round_open,
                                model.res_open));
     if (env.sb.commit_packets == 0 && name != "model_selftest") win_log::error("no commit packet checked");
+    if (env.sb.bound_checked != model.windows_done && name != "model_selftest")
+      win_log::error($sformatf("%0d of %0d windows checked against the cycle bound", env.sb.bound_checked,
+                               model.windows_done));
     win_log::info($sformatf("%0d streams, %0d windows committed (causes %0d %0d %0d %0d %0d %0d), %0d stops, %0d syndrome and %0d commit packets, %0d register writes and %0d reads checked, %0d irq cycles checked",
                             tests.streams, model.windows_done, model.causes[0], model.causes[1], model.causes[2],
                             model.causes[3], model.causes[4], model.causes[5], model.stops, env.sb.synd_packets,
