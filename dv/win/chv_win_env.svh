@@ -57,6 +57,7 @@ class win_scoreboard;
   int commit_index;
   bit [63:0] commit_beats[$];
   int irq_want = -1;
+  int res_owed;
   int irq_next = -1;
   bit previous_irq;
   int last_decision = -1000;
@@ -86,6 +87,7 @@ class win_scoreboard;
   int stop_cycle = -100;
   int header_cycle = -100;
   int offsets_seen[3];
+  int stop_phases[9];
   bit cov_ref;
 
   covergroup window_cg;
@@ -115,7 +117,14 @@ class win_scoreboard;
 
   covergroup event_cg;
     start_cp: coverpoint cov_start_code { bins code[] = {[0:12]}; }
-    stop_cp: coverpoint cov_stop_phase { bins phase[] = {[0:7]}; }
+    stop_cp: coverpoint cov_stop_phase {
+      bins waiting = {0};
+      bins submit = {1};
+      bins job = {2};
+      bins result = {3};
+      bins timeout = {4};
+      bins commit = {7};
+    }
   endgroup
 
 
@@ -148,6 +157,7 @@ class win_scoreboard;
     commit_beats.delete();
     irq_want = -1;
     irq_next = -1;
+    res_owed = 0;
     bound_win = null;
   endfunction
 
@@ -248,6 +258,10 @@ class win_scoreboard;
 
     bound_cycle(s);
     check_round_ready(s);
+    if (cycle >= 2 && s.res_r != (res_owed == 0))
+      fail($sformatf("s_axis_res_tready %b in cycle %0d, %0d extra cycles owed for the last correction beat", s.res_r,
+                     cycle, res_owed));
+    if (res_owed > 0) res_owed--;
 
     // transfers
     if (s.round_v && s.round_r) begin
@@ -264,6 +278,7 @@ class win_scoreboard;
         end
       end
       model.res_beat(cycle, s.res_data, s.res_user, s.res_last);
+      res_owed = model.beat_extra;
     end
     if (s.synd_v && synd_presented < 0) note($sformatf("syndrome beat %0d presented in cycle %0d, user %h", synd_index, cycle, s.synd_user));
     if ((s.dec_aw_v || s.dec_w_v) && !dec_open) begin
@@ -317,6 +332,7 @@ class win_scoreboard;
       if (offset == REG_STOP && model.state == ST_RUN) begin
         cov_stop_phase = model.phase;
         event_cg.sample();
+        stop_phases[model.phase]++;
         stop_cycle = cycle + 1;
         header_offset(header_cycle - stop_cycle);
       end

@@ -108,6 +108,7 @@ class win_model;
   int res_beats;
   bit [63:0] res_header;
   bit res_early;
+  int beat_extra;
 
   // expectations
   win_write writes[$];
@@ -632,6 +633,7 @@ class win_model;
   endfunction
 
   function void res_beat(int cycle, bit [63:0] data, bit [7:0] user, bit last);
+    beat_extra = 0;
     if (!res_open) begin
       res_open = 1;
       res_beats = 0;
@@ -677,6 +679,7 @@ class win_model;
   function void take_correction(bit [63:0] data);
     int b = res_beats - 2;
     int set = 0;
+    beat_extra = 0;
     if (res_beats < 2 || !res_header[12] || b >= ceil64(vars)) return;
     for (int i = 0; i < 64; i++) begin
       int v = 64 * b + i;
@@ -687,7 +690,10 @@ class win_model;
       if (entry[1:0] == KIND_DATA && entry[11:8] < cur.count) cur.update[entry[27:16]] ^= 1'b1;
       if (entry[1:0] == KIND_MEAS && entry[11:8] == cur.count - 1) cur.boundary_fix[entry[27:16]] ^= 1'b1;
     end
-    if (set > 1) cur.extra += set - 1;
+    if (set > 1) begin
+      cur.extra += set - 1;
+      beat_extra = set - 1;
+    end
   endfunction
 
   // the window's outcome and its commit packet

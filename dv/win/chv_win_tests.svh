@@ -365,14 +365,16 @@ class win_tests;
 
   // a stop in each phase of a window
   task automatic stop_phases();
-    for (int point = 0; point < 6; point++) begin
+    for (int point = 0; point < 7; point++) begin
       win_stream s = make(1);
       if (!s.randomize() with { bad_pct == 0; m <= 100; n <= 64; rounds inside {[20:40]}; w <= 4;
                                  w * (n + m) + m + pad <= VARS_MAX; })
         win_log::error("stream randomize failed");
-      env.responder.default_mode = point == 2 ? MODE_NONE : MODE_TRUE;
+      env.responder.default_mode = point == 2 || point == 6 ? MODE_NONE : MODE_TRUE;
       env.knobs.res_delay = point == 2 ? 30 : 200;
-      env.configure(s, 32'h300, point == 2 ? 1 : 0);
+      env.knobs.dec_b_delay = point == 1 || point == 6 ? 40 : 3;
+      env.knobs.res_gap_pct = point == 3 ? 85 : 10;
+      env.configure(s, 32'h300, point == 2 || point == 6 ? 1 : 0);
       env.start_stream();
       env.queue_rounds(s);
       stop_at(point);
@@ -380,12 +382,19 @@ class win_tests;
       env.check_registers();
       env.responder.default_mode = MODE_TRUE;
       env.knobs.res_delay = 30;
+      env.knobs.dec_b_delay = 3;
     end
     run(make(1), 1);
+    win_log::info($sformatf("stops while waiting for rounds %0d, submit %0d, job %0d, result %0d, timeout abort %0d, commit %0d",
+                            env.sb.stop_phases[0], env.sb.stop_phases[1], env.sb.stop_phases[2], env.sb.stop_phases[3],
+                            env.sb.stop_phases[4], env.sb.stop_phases[7]));
+    for (int phase = 0; phase < 8; phase++)
+      if (phase != 5 && phase != 6 && env.sb.stop_phases[phase] == 0)
+        win_log::error($sformatf("no stop in phase %0d", phase));
   endtask
 
   // 0 waiting for rounds, 1 submit in flight, 2 job outstanding, 3 result being taken,
-  // 4 commit being sent, 5 a result header in the stop's cycle
+  // 4 commit being sent, 5 a result waiting to be sent, 6 a timeout's abort in flight
   task automatic stop_at(int point);
     win_model model = env.sb.model;
     for (int k = 0; k < 400000; k++) begin
@@ -396,12 +405,19 @@ class win_tests;
         1: hit = model.phase == model.PH_SUBMIT && env.sb.dec_open;
         2: hit = model.phase == model.PH_JOB;
         3: hit = model.phase == model.PH_RESULT;
-        4: hit = model.phase == model.PH_COMMIT && env.sb.commit_index > 0;
-        default: hit = model.phase == model.PH_JOB && env.responder.results.size() > 0;
+        4: begin
+          hit = model.phase == model.PH_COMMIT;
+          if (hit) env.knobs.commit_hold = 1;
+        end
+        5: hit = model.phase == model.PH_JOB && env.responder.results.size() > 0;
+        default: hit = model.phase == model.PH_TIMEOUT && env.sb.dec_open;
       endcase
       if (hit) break;
     end
+    // the commit sink holds the packet until the stop has taken effect
     env.write_reg(REG_STOP, 1, 0);
+    env.knobs.commit_hold = 0;
+    env.knobs.res_gap_pct = 10;
   endtask
 
   // a stop and a result header in the same cycle, with the header released at a sweep of offsets
