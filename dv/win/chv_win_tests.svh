@@ -473,6 +473,29 @@ class win_tests;
     env.check_truth(s);
   endtask
 
+  // the register map: reads and writes of every offset kind, unmapped ones, and the windows' ends
+  task automatic registers();
+    bit [31:0] value;
+    bit [14:0] offsets[$] = '{15'h06C, 15'h3FC, FRAME_BASE + 15'(4 * FRAME_WORDS), 15'h3FFC,
+                              15'(int'(MAP_BASE) + 4 * VARS_MAX - 4), REG_ID + 15'h1, REG_CFG_M + 15'h3};
+    win_stream s = make(1);
+    if (int'(MAP_BASE) + 4 * VARS_MAX < 32768) offsets.push_back(15'(int'(MAP_BASE) + 4 * VARS_MAX));
+    enable_irq();
+    for (int k = 0; k < 40; k++) offsets.push_back(15'($urandom));
+    foreach (offsets[k]) begin
+      env.read_reg(offsets[k], value);
+      if (offsets[k] < MAP_BASE && !(offsets[k] >= REG_START && offsets[k] <= REG_CNT_CLEAR && offsets[k] != REG_START_ERROR))
+        env.write_reg(offsets[k], $urandom);
+    end
+    env.write_reg(REG_ID, 0);
+    env.write_reg(REG_STATUS, $urandom);
+    env.write_reg(REG_CNT_ROUNDS, $urandom);
+    env.write_reg(FRAME_BASE, $urandom);
+    env.check_registers();
+    run(s, 1);
+    env.check_registers();
+  endtask
+
   // resets alone and in mid-traffic, each followed by an access in its first cycle
   task automatic resets();
     bit [31:0] value;
@@ -486,6 +509,16 @@ class win_tests;
       env.wait_cycles(win_knobs::pick(10, 3000));
       reset_now(win_knobs::pick(1, 4));
       env.read_reg(REG_STATUS, value);
+      // the map keeps its contents over a reset once any entry has been written again
+      if (k == 3) begin
+        env.configure(s, 32'h100, 0, 0);
+        env.write_reg(MAP_BASE, s.map[0]);
+        env.start_stream();
+        env.queue_rounds(s);
+        env.wait_end();
+        env.check_registers();
+        env.check_truth(s);
+      end
     end
     run(make(1), 1);
   endtask

@@ -162,6 +162,7 @@ module tb_win_top;
       "stop_result": tests.stop_result();
       "writes_running": tests.writes_running();
       "resets": tests.resets();
+      "registers": tests.registers();
       default: win_log::error($sformatf("unknown test %s", name));
     endcase
     finish_test(name);
