@@ -209,10 +209,10 @@ Interrupts
 ~~~~~~~~~~
 
 ``irq`` is the registered OR of ``IRQ_STATUS & IRQ_ENABLE``. Each bit of
-``IRQ_STATUS`` is set in the cycle after its event, so it reads as one from
-the second cycle after the event and ``irq`` rises one cycle later. A bit is
-cleared by writing one to it, and a clearing write performed in the cycle in
-which the bit is set leaves it set.
+``IRQ_STATUS`` is set at the end of the cycle of its event, so it reads as
+one from the cycle after the event and ``irq`` rises one cycle later. A bit is
+cleared by writing one to it, and a clearing write performed in the cycle of
+an event that sets the bit leaves it set.
 
 ===  ================  =======================================================
 Bit  Name              Set when
@@ -446,7 +446,9 @@ presented cannot be withdrawn, so a packet whose job was rejected at the
 decoder stays presented until the decoder takes it, which it does after the
 next submit (and drains it as stray). A packet that is still presented when
 the next window is formed holds back the next window's packet, not its
-submit. A stop leaves such a packet presented until the decoder takes it
+submit. Every submit that gets ``OKAY`` is followed by its packet, in window
+order, and a stop discards none of them. Up to four packets of dead jobs can
+wait behind a presented packet, and while four wait no window is formed. A stop leaves such a packet presented until the decoder takes it
 after a later submit, or until a reset.
 
 Results
@@ -509,7 +511,8 @@ states it has no effect. What happens depends on the window at cycle p:
 
 * No job outstanding and no submit write in progress (waiting for rounds,
   loading the reference, or between windows): the stream stops at once.
-* A submit write in progress: the manager waits for its response. After
+* A submit write in progress (its AW or W valid was high in cycle p or
+  earlier): the manager waits for its response. After
   ``OKAY`` it proceeds as in the next case, and after an error the stream
   stops.
 * A job outstanding whose result header was not accepted before cycle p: the
