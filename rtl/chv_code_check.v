@@ -61,7 +61,6 @@ module chv_code_check #(
   localparam [2:0] PASS_BACKWARD_DRAIN = 3'd5;
 
   integer                    d;
-  integer                    e;
   integer                    i;
   integer                    j;
   integer                    b;
@@ -80,10 +79,13 @@ module chv_code_check #(
   reg     [  EDGE_SUM_W-1:0] edges_reg;
   reg     [  DESC_SUM_W-1:0] checks_reg;
 
-  // stage A, table row at the memory output
+  // stage A, table row at the memory output, held while its descriptors are walked
   reg                        a_valid_reg;
   reg                        a_forward_reg;
   reg     [       ROW_W-1:0] a_row_reg;
+  reg     [      DESC_W-1:0] a_desc_reg;
+  reg                        a_repeat_reg;
+  reg     [      DESC_W-1:0] a_repeat_index_reg;
 
   // stage L, registered table row, layout and checks without pass state
   reg                        l_valid_reg;
@@ -96,6 +98,8 @@ module chv_code_check #(
   reg     [   WEIGHTS_W-1:0] l_weight_reg;
   reg     [         CPW-1:0] l_desc_valid_reg;
   reg                        l_layer_end_reg;
+  reg                        l_repeat_reg;
+  reg     [      DESC_W-1:0] l_repeat_index_reg;
 
   // stage B, row layout results and bank crossbar
   reg                        b_valid_reg;
@@ -103,10 +107,9 @@ module chv_code_check #(
   reg     [       ROW_W-1:0] b_row_reg;
   reg     [ LANES*VAR_W-1:0] b_var_reg;
   reg     [       LANES-1:0] b_active_reg;
-  reg     [   CPW*CHK_W-1:0] b_check_reg;
-  reg     [         CPW-1:0] b_desc_valid_reg;
-  reg     [         CPW-1:0] b_pair_repeat_reg;
   reg                        b_layer_end_reg;
+  reg                        b_repeat_reg;
+  reg     [      DESC_W-1:0] b_repeat_index_reg;
   reg                        b_early_fault_reg;
   reg     [  `CHV_ERR_W-1:0] b_early_err_reg;
   reg     [             7:0] b_early_index_reg;
@@ -125,10 +128,9 @@ module chv_code_check #(
   reg     [LANES*BANK_W-1:0] s_slot_bank_reg;
   reg     [       LANES-1:0] s_bank_hit_reg;
   reg     [LANES*BROW_W-1:0] s_bank_row_reg;
-  reg     [   CPW*CHK_W-1:0] s_check_reg;
-  reg     [         CPW-1:0] s_desc_valid_reg;
-  reg     [         CPW-1:0] s_pair_repeat_reg;
   reg                        s_layer_end_reg;
+  reg                        s_repeat_reg;
+  reg     [      DESC_W-1:0] s_repeat_index_reg;
   reg                        s_early_fault_reg;
   reg     [  `CHV_ERR_W-1:0] s_early_err_reg;
   reg     [             7:0] s_early_index_reg;
@@ -164,7 +166,6 @@ module chv_code_check #(
   reg [          CPW-1:0] weight_bad;
   reg [          CPW-1:0] overflow_bad;
   reg [          CPW-1:0] range_bad;
-  reg [          CPW-1:0] pair_repeat;
   reg [        LANES-1:0] active;
   reg [        LANES-1:0] var_bad;
   reg [        LANES-1:0] bank_bad;
@@ -199,12 +200,6 @@ module chv_code_check #(
       overflow_bad[d] = l_desc_valid_reg[d] && (gap || (prefix[d*SUM_W+:SUM_W] > LANES));
       range_bad[d] = l_desc_valid_reg[d] &&
           (l_check_oor_reg[d] || ({{(12 - CHK_W) {1'b0}}, l_check_reg[d*CHK_W+:CHK_W]} >= m_reg));
-      pair_repeat[d] = 1'b0;
-      for (e = 0; e < d; e = e + 1) begin
-        if (l_desc_valid_reg[e] && (l_check_reg[e*CHK_W+:CHK_W] == l_check_reg[d*CHK_W+:CHK_W])) begin
-          pair_repeat[d] = l_desc_valid_reg[d];
-        end
-      end
       if (!l_desc_valid_reg[d]) begin
         gap = 1'b1;
       end
@@ -295,7 +290,6 @@ module chv_code_check #(
   reg [       LANES-1:0] bank_layer_seen;
   reg [       LANES-1:0] slot_var_seen;
   reg [       LANES-1:0] slot_layer_seen;
-  reg [         CPW-1:0] repeat_bad;
   reg [       LANES-1:0] layer_bad;
 
   always @* begin
@@ -311,11 +305,6 @@ module chv_code_check #(
       slot_layer_seen[j] = bank_layer_seen[s_slot_bank_reg[j*BANK_W+:BANK_W]];
       layer_bad[j] = s_active_reg[j] && slot_layer_seen[j];
     end
-
-    for (d = 0; d < CPW; d = d + 1) begin
-      repeat_bad[d] = s_pair_repeat_reg[d] ||
-          (s_desc_valid_reg[d] && check_seen_reg[s_check_reg[d*CHK_W+:CHK_W]]);
-    end
   end
 
   // row fault in table order of the codes
@@ -329,9 +318,9 @@ module chv_code_check #(
     row_index = s_early_index_reg;
     if (s_early_fault_reg) begin
       row_err = s_early_err_reg;
-    end else if (|repeat_bad) begin
+    end else if (s_repeat_reg) begin
       row_err   = `CHV_ERR_CHECK_REPEAT;
-      row_index = lowest_desc(repeat_bad);
+      row_index = {{(8 - DESC_W) {1'b0}}, s_repeat_index_reg};
     end else if (s_late_fault_reg) begin
       row_err   = s_late_err_reg;
       row_index = s_late_index_reg;
@@ -343,8 +332,8 @@ module chv_code_check #(
     end
   end
 
-  // lowest set bit by a tree of halves, whose depth grows with the log of the width, 0 when no
-  // bit is set
+  // lowest set bit by a tree of halves, whose depth grows with the log of the width
+  // lowest_desc leaves out the zero case, because every caller first tests for a set bit
   function [7:0] lowest_desc;
     input [CPW-1:0] bits;
     reg [CPW-1:0] any;
@@ -360,10 +349,11 @@ module chv_code_check #(
           any[node] = any[2*node] | any[2*node+1];
         end
       end
-      lowest_desc = any[0] ? index[7:0] : 8'd0;
+      lowest_desc = index[7:0];
     end
   endfunction
 
+  // 0 when no bit is set
   function [7:0] lowest_slot;
     input [LANES-1:0] bits;
     reg [LANES-1:0] any;
@@ -383,6 +373,42 @@ module chv_code_check #(
     end
   endfunction
 
+  // descriptor walk of stage A, one check seen bit read and set per cycle
+  // the table memory keeps its read data while it is not read, so a held row needs no copy
+  wire [CHK_W-1:0] walk_check;
+  wire             walk_repeat;
+  wire             walk_more;
+  wire             hold;
+
+  assign walk_check = row_check[a_desc_reg*CHK_W+:CHK_W];
+  assign walk_repeat = row_desc_valid[a_desc_reg] && check_seen_reg[walk_check];
+  assign walk_more = |((row_desc_valid >> a_desc_reg) >> 1);
+  assign hold = a_valid_reg && a_forward_reg && walk_more;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      a_desc_reg   <= {DESC_W{1'b0}};
+      a_repeat_reg <= 1'b0;
+    end else if (hold) begin
+      a_desc_reg   <= a_desc_reg + 1'b1;
+      a_repeat_reg <= a_repeat_reg || walk_repeat;
+    end else begin
+      a_desc_reg   <= {DESC_W{1'b0}};
+      a_repeat_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!a_repeat_reg) begin
+      a_repeat_index_reg <= a_desc_reg;
+    end
+  end
+
+  // a row fault drops the rows behind it
+  wire fault_found;
+
+  assign fault_found = s_valid_reg && s_forward_reg && row_fault;
+
   // issue and end of pass
   wire drained;
   wire issue;
@@ -391,7 +417,7 @@ module chv_code_check #(
   wire totals_checks_bad;
 
   assign drained = !a_valid_reg && !l_valid_reg && !b_valid_reg && !s_valid_reg && !c_valid_reg;
-  assign issue = ((state_reg == PASS_FORWARD) && !fault_reg) || (state_reg == PASS_BACKWARD);
+  assign issue = ((state_reg == PASS_FORWARD) || (state_reg == PASS_BACKWARD)) && !hold;
   assign last_issue = (state_reg == PASS_FORWARD) ? (issue_row_reg == w_reg[ROW_W-1:0] - 1'b1) :
       (issue_row_reg == {ROW_W{1'b0}});
   assign totals_edges_bad = (edges_reg > E_MAX);
@@ -443,8 +469,10 @@ module chv_code_check #(
         end
 
         PASS_FORWARD: begin
-          issue_row_reg <= issue_row_reg + 1'b1;
-          if (fault_reg || last_issue) begin
+          if (issue) begin
+            issue_row_reg <= issue_row_reg + 1'b1;
+          end
+          if (fault_found || (issue && last_issue)) begin
             state_reg <= PASS_FORWARD_DRAIN;
           end
         end
@@ -474,7 +502,7 @@ module chv_code_check #(
         default: state_reg <= PASS_IDLE;
       endcase
 
-      if (s_valid_reg && s_forward_reg && row_fault && !fault_reg) begin
+      if (fault_found) begin
         fault_reg <= 1'b1;
         fault_err_reg <= row_err;
         fault_row_reg <= {{(10 - ROW_W) {1'b0}}, s_row_reg};
@@ -492,18 +520,20 @@ module chv_code_check #(
       s_valid_reg <= 1'b0;
       c_valid_reg <= 1'b0;
     end else begin
-      a_valid_reg <= issue;
-      l_valid_reg <= a_valid_reg;
-      b_valid_reg <= l_valid_reg;
-      s_valid_reg <= b_valid_reg;
-      c_valid_reg <= s_valid_reg;
+      a_valid_reg <= (issue || hold) && !fault_found;
+      l_valid_reg <= a_valid_reg && !hold && !fault_found;
+      b_valid_reg <= l_valid_reg && !fault_found;
+      s_valid_reg <= b_valid_reg && !fault_found;
+      c_valid_reg <= s_valid_reg && !fault_found;
     end
   end
 
   // stage data, qualified by the valids above
   always @(posedge clk) begin
-    a_forward_reg <= (state_reg == PASS_FORWARD);
-    a_row_reg <= issue_row_reg;
+    if (!hold) begin
+      a_forward_reg <= (state_reg == PASS_FORWARD);
+      a_row_reg <= issue_row_reg;
+    end
 
     l_forward_reg <= a_forward_reg;
     l_row_reg <= a_row_reg;
@@ -514,15 +544,16 @@ module chv_code_check #(
     l_weight_reg <= row_weight;
     l_desc_valid_reg <= row_desc_valid;
     l_layer_end_reg <= row_layer_end;
+    l_repeat_reg <= a_repeat_reg || walk_repeat;
+    l_repeat_index_reg <= a_repeat_reg ? a_repeat_index_reg : a_desc_reg;
 
     b_forward_reg <= l_forward_reg;
     b_row_reg <= l_row_reg;
     b_var_reg <= l_var_reg;
     b_active_reg <= active;
-    b_check_reg <= l_check_reg;
-    b_desc_valid_reg <= l_desc_valid_reg;
-    b_pair_repeat_reg <= pair_repeat;
     b_layer_end_reg <= l_layer_end_reg;
+    b_repeat_reg <= l_repeat_reg;
+    b_repeat_index_reg <= l_repeat_index_reg;
     b_early_fault_reg <= early_fault;
     b_early_err_reg <= early_err;
     b_early_index_reg <= early_index;
@@ -541,10 +572,9 @@ module chv_code_check #(
     end
     s_bank_hit_reg <= cross_hit;
     s_bank_row_reg <= cross_row;
-    s_check_reg <= b_check_reg;
-    s_desc_valid_reg <= b_desc_valid_reg;
-    s_pair_repeat_reg <= b_pair_repeat_reg;
     s_layer_end_reg <= b_layer_end_reg;
+    s_repeat_reg <= b_repeat_reg;
+    s_repeat_index_reg <= b_repeat_index_reg;
     s_early_fault_reg <= b_early_fault_reg;
     s_early_err_reg <= b_early_err_reg;
     s_early_index_reg <= b_early_index_reg;
@@ -567,7 +597,6 @@ module chv_code_check #(
     if (state_reg == PASS_DIMS) begin
       var_seen_reg <= {N_MAX{1'b0}};
       layer_seen_reg <= {N_MAX{1'b0}};
-      check_seen_reg <= {M_MAX{1'b0}};
       edges_reg <= {EDGE_SUM_W{1'b0}};
       checks_reg <= {DESC_SUM_W{1'b0}};
     end else if ((state_reg == PASS_FORWARD_DRAIN) && drained) begin
@@ -590,15 +619,18 @@ module chv_code_check #(
           end
         end
 
-        for (d = 0; d < CPW; d = d + 1) begin
-          if (s_desc_valid_reg[d]) begin
-            check_seen_reg[s_check_reg[d*CHK_W+:CHK_W]] <= 1'b1;
-          end
-        end
-
         edges_reg  <= edges_reg + {{(EDGE_SUM_W - SLOTS_W) {1'b0}}, s_slots_reg};
         checks_reg <= checks_reg + {{(DESC_SUM_W - DESC_CNT_W) {1'b0}}, s_desc_count_reg};
       end
+    end
+  end
+
+  // check seen bits, set by the descriptor walk
+  always @(posedge clk) begin
+    if (state_reg == PASS_DIMS) begin
+      check_seen_reg <= {M_MAX{1'b0}};
+    end else if (a_valid_reg && a_forward_reg && row_desc_valid[a_desc_reg]) begin
+      check_seen_reg[walk_check] <= 1'b1;
     end
   end
 

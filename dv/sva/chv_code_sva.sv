@@ -2,6 +2,7 @@
 `default_nettype none
 
 module chv_code_sva #(
+    parameter M_MAX = `CHV_M_MAX,
     parameter W_MAX = `CHV_W_MAX,
     parameter DE_W  = 1
 ) (
@@ -56,7 +57,9 @@ module chv_code_sva #(
   end
 
   localparam [1:0] RESP_SLVERR = 2'b10;
-  localparam PASS_LIMIT = 2 * W_MAX + 16;
+  // the forward pass of a table without a row fault takes a cycle for each valid descriptor,
+  // which are at most M_MAX, and one for each idle row, so a pass ends within M_MAX + 2 W_MAX + 12
+  localparam PASS_LIMIT = M_MAX + 2 * W_MAX + 16;
 
   wire                      aw_fire = s_axi_awvalid && s_axi_awready;
   wire                      w_fire = s_axi_wvalid && s_axi_wready;
@@ -230,6 +233,7 @@ module chv_code_sva #(
 endmodule
 
 bind chv_code chv_code_sva #(
+    .M_MAX(M_MAX),
     .W_MAX(W_MAX),
     .DE_W($bits(
         {

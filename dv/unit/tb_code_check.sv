@@ -18,10 +18,10 @@ module tb_code_check;
   localparam int BANK_W = $clog2(LANES);
   localparam int SLOTS_W = $clog2(LANES + 1);
   localparam int START_W = (CPW - 1) * BANK_W;
-  localparam int WATCHDOG = 4 * W_MAX + 100;
+  localparam int WATCHDOG = M_MAX + 2 * W_MAX + 100;
 
-  // register stages of the check pass (A, L, B, S, C), which set when a commit ends
-  localparam int STAGES = 5;
+  // a fault in one of the last rows is found after the last row has been issued
+  localparam int TAIL_ROWS = 4;
 
   localparam byte ERR_NONE = `CHV_ERR_NONE;
   localparam byte ERR_DIMS = `CHV_ERR_DIMS;
@@ -488,13 +488,26 @@ module tb_code_check;
     endcase
   endfunction
 
+  // cycles a row takes in the forward pass, one for each descriptor up to its last valid one
+  function automatic int row_cycles(int r);
+    int cycles = 1;
+    for (int d = 0; d < CPW; d++) if (desc_valid[r*CPW+d]) cycles = d + 1;
+    return cycles;
+  endfunction
+
   // cycles from the edge that takes start to the edge that takes finish
   function automatic int expected_finish(int w);
+    int forward = 0;
+    for (int r = 0; r < w; r++) forward += row_cycles(r);
     case (exp_code)
-      ERR_NONE: return 2 * w + 2 * STAGES + 3;
+      ERR_NONE: return forward + w + 13;
       ERR_DIMS: return 2;
-      ERR_EDGES, ERR_CHECK_MISSING: return w + STAGES + 2;
-      default: return ((exp_row + STAGES - 1 < w - 1) ? exp_row + STAGES - 1 : w - 1) + STAGES + 3;
+      ERR_EDGES, ERR_CHECK_MISSING: return forward + 7;
+      default: begin
+        forward = 0;
+        for (int r = 0; r <= exp_row; r++) forward += row_cycles(r);
+        return forward + 6;
+      end
     endcase
   endfunction
 
@@ -545,7 +558,7 @@ module tb_code_check;
       ERR_NONE: rows = 2 * w;
       ERR_DIMS: rows = 0;
       ERR_EDGES, ERR_CHECK_MISSING: rows = w;
-      default: rows = (exp_row + STAGES - 1 < w - 1) ? exp_row + STAGES : w;
+      default: rows = exp_row;
     endcase
     if (writes.size() != rows) begin
       $error("code %h with W %0d row %0d: %0d flag writes, expected %0d", exp_code, w, exp_row, writes.size(), rows);
@@ -583,7 +596,7 @@ module tb_code_check;
 
     // a reset inside the commit, after which the unit must be idle
     if (cut) begin
-      repeat ($urandom_range(2 * w + 2 * STAGES + 2)) tick();
+      repeat ($urandom_range(expected_finish(w) + 2)) tick();
       rst_n = 1'b0;
       repeat ($urandom_range(3, 1)) tick();
       rst_n = 1'b1;
@@ -604,7 +617,7 @@ module tb_code_check;
     commits++;
     codes_seen[exp_code]++;
     if (exp_code != ERR_NONE && exp_code != ERR_DIMS && exp_code != ERR_EDGES && exp_code != ERR_CHECK_MISSING) begin
-      if (exp_row + STAGES > w) late_faults++;
+      if (exp_row + TAIL_ROWS >= w) late_faults++;
       else early_faults++;
     end
     check_result(w);
@@ -642,7 +655,7 @@ module tb_code_check;
 
         // one fault, in the last rows half of the time, sometimes a second one anywhere
         2, 3, 4, 5, 6, 7: begin
-          automatic int r = ($urandom_range(1) && w > 1) ? $urandom_range(w - 1, (w > STAGES + 1) ? w - STAGES - 1 : 0) :
+          automatic int r = ($urandom_range(1) && w > 1) ? $urandom_range(w - 1, (w > TAIL_ROWS + 2) ? w - TAIL_ROWS - 2 : 0) :
               $urandom_range(w - 1);
           plant(row_kinds[$urandom_range(row_kinds.size() - 1)], r);
           if ($urandom_range(3) == 0) plant(row_kinds[$urandom_range(row_kinds.size() - 1)], $urandom_range(w - 1));
@@ -686,7 +699,7 @@ module tb_code_check;
 
     foreach (codes_seen[code]) $display("code %h: %0d commits", code, codes_seen[code]);
     $display("commits checked %0d, row faults in the last %0d rows %0d, earlier %0d, resets in a commit %0d",
-             commits, STAGES - 1, late_faults, early_faults, resets);
+             commits, TAIL_ROWS, late_faults, early_faults, resets);
     if (errors == 0 && commits != 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
