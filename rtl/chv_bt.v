@@ -108,7 +108,6 @@ module chv_bt #(
 
     // result handover
     output wire                     res_valid,
-    input  wire                     res_ready,
     output wire [   `CHV_TAG_W-1:0] res_tag,
     output wire [`CHV_STATUS_W-1:0] res_status,
     output wire                     res_corr,
@@ -556,10 +555,10 @@ module chv_bt #(
           end
         end
 
+        // the formatter is always free here, because ST_SEND waits for result_done, which
+        // follows the last beat of the previous packet
         ST_RESULT: begin
-          if (res_ready) begin
-            state_reg <= ST_SEND;
-          end
+          state_reg <= ST_SEND;
         end
 
         ST_SEND: begin

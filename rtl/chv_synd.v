@@ -57,7 +57,6 @@ module chv_synd #(
     sum_late,
     sum_exact,
     res_valid,
-    res_ready,
     res_tag,
     res_status,
     res_corr,
@@ -135,7 +134,6 @@ module chv_synd #(
   output wire [`CHV_U_W-1:0] sum_exact;
 
   input wire res_valid;
-  output wire res_ready;
   input wire [`CHV_TAG_W-1:0] res_tag;
   input wire [`CHV_STATUS_W-1:0] res_status;
   input wire res_corr;
@@ -241,7 +239,6 @@ module chv_synd #(
       .m_axis_tready (m_axis_tready),
       .code_n        (code_n),
       .res_valid     (res_valid),
-      .res_ready     (res_ready),
       .res_tag       (res_tag),
       .res_status    (res_status),
       .res_corr      (res_corr),

@@ -17,7 +17,6 @@ module chv_synd_format #(
     m_axis_tready,
     code_n,
     res_valid,
-    res_ready,
     res_tag,
     res_status,
     res_corr,
@@ -49,7 +48,6 @@ module chv_synd_format #(
   input wire [N_W-1:0] code_n;
 
   input wire res_valid;
-  output wire res_ready;
   input wire [`CHV_TAG_W-1:0] res_tag;
   input wire [`CHV_STATUS_W-1:0] res_status;
   input wire res_corr;
@@ -154,7 +152,6 @@ module chv_synd_format #(
     end
   end
 
-  assign res_ready      = !busy_reg;
   assign m_axis_tvalid  = busy_reg;
   assign m_axis_tdata   = data_reg;
   assign m_axis_tuser   = tag_reg;

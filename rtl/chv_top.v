@@ -141,7 +141,6 @@ module chv_top #(
 
   // results
   wire                          res_valid;
-  wire                          res_ready;
   wire [        `CHV_TAG_W-1:0] res_tag;
   wire [     `CHV_STATUS_W-1:0] res_status;
   wire                          res_corr;
@@ -542,7 +541,6 @@ module chv_top #(
       .sum_late       (sum_late),
       .sum_exact      (sum_exact),
       .res_valid      (res_valid),
-      .res_ready      (res_ready),
       .res_tag        (res_tag),
       .res_status     (res_status),
       .res_corr       (res_corr),
@@ -650,7 +648,6 @@ module chv_top #(
       .copy_best_post      (copy_best_post),
       .copy_best_last      (copy_best_last),
       .res_valid           (res_valid),
-      .res_ready           (res_ready),
       .res_tag             (res_tag),
       .res_status          (res_status),
       .res_corr            (res_corr),

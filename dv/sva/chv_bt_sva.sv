@@ -52,7 +52,6 @@ module chv_bt_sva #(
     input wire                            prior_rd_en,
     input wire                            init_wr_en,
     input wire                            res_valid,
-    input wire                            res_ready,
     input wire [                     7:0] run_limit,
     input wire                            sweep_start,
     input wire                            perf_sweep,
@@ -108,7 +107,7 @@ module chv_bt_sva #(
   wire first_write = wb_valid & pipe_adv_back & wb_first & ~wb_parity;
   wire sweep_decision = sum_valid & running & ~pass_active;
   wire first_issue = is_valid & pipe_adv_front & ~is_parity & (is_row == 0);
-  wire handover = res_valid & res_ready;
+  wire handover = res_valid;
 
   always @(posedge clk) begin
     if (!rst_n || job_start) begin
@@ -527,8 +526,8 @@ module chv_bt_sva #(
   start_after_handover :
   assert property (@(posedge clk) disable iff (!rst_n) job_start |-> results_owed == 0);
 
-  res_valid_holds :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) res_valid && !res_ready |=> res_valid);
+  res_valid_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) res_valid |=> !res_valid);
 
   decoding_ends_at_handover :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_settled) handover |=> !run_decoding && run_active);
@@ -650,7 +649,6 @@ bind chv_bt chv_bt_sva #(
     .prior_rd_en   (prior_rd_en),
     .init_wr_en    (init_wr_en),
     .res_valid     (res_valid),
-    .res_ready     (res_ready),
     .run_limit     (run_limit_reg),
     .sweep_start   (sweep_start),
     .perf_sweep    (perf_sweep),

@@ -32,7 +32,6 @@ module chv_synd_sva #(
     input wire logic sum_valid,
 
     input wire logic res_valid,
-    input wire logic res_ready,
     input wire logic res_corr,
     input wire logic result_busy,
     input wire logic result_done,
@@ -82,7 +81,7 @@ module chv_synd_sva #(
         run_owned <= 1'b0;
       end
 
-      if (res_valid && res_ready) begin
+      if (res_valid) begin
         m_beats    <= 0;
         m_expected <= (res_corr && code_n != 0) ? 2 + (code_n + 63) / 64 : 2;
       end else if (m_hs) begin
@@ -139,10 +138,11 @@ module chv_synd_sva #(
   assert property (disable iff (!rst_n || !reset_settled) m_hs && m_axis_tlast |=> !m_axis_tvalid);
 
   handover_starts_packet :
-  assert property (disable iff (!rst_n || !reset_settled) res_valid && res_ready |=> m_axis_tvalid && result_busy);
+  assert property (disable iff (!rst_n || !reset_settled) res_valid |=> m_axis_tvalid && result_busy);
 
+  // chv_bt offers a result without a ready, so the formatter must be free
   no_handover_while_busy :
-  assert property (disable iff (!rst_n) result_busy |-> !res_ready);
+  assert property (disable iff (!rst_n) res_valid |-> !result_busy);
 
   done_after_last_beat :
   assert property (disable iff (!rst_n || !reset_settled) m_hs && m_axis_tlast |=> result_done);
@@ -209,7 +209,6 @@ bind chv_synd chv_synd_sva #(
     .pa_last_row    (pa_last_row),
     .sum_valid      (sum_valid),
     .res_valid      (res_valid),
-    .res_ready      (res_ready),
     .res_corr       (res_corr),
     .result_busy    (result_busy),
     .result_done    (result_done),
