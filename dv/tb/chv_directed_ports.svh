@@ -484,6 +484,63 @@ class chv_directed_ports extends chv_directed_search;
       env.send_syndrome(exp, s);
       env.drain();
     end
+
+    // length of the check pass, on a table with 200 idle rows, with one check too many and with N = 0
+    begin
+      chv_code missing = padded.copy();
+      missing.m = padded.m + 1;
+      commit_time(padded, padded.n, "table that passes");
+      commit_time(missing, missing.n, "table that misses a check");
+      commit_time(padded, 0, "N of zero");
+      env.commit(padded);
+    end
+  endtask
+
+  // cycles of the check pass by the commit time of the interface specification
+  function automatic int pass_cycles(chv_code code, byte fault, int fault_row);
+    int forward = 0;
+    if (fault == ERR_DIMS) return 2;
+    for (int r = 0; r < code.w; r++) begin
+      int cycles = 1;
+      for (int d = 0; d < CPW; d++) if (code.desc_valid(r, d)) cycles = d + 1;
+      forward += cycles;
+      if (fault != ERR_NONE && fault != ERR_EDGES && fault != ERR_CHECK_MISSING && r == fault_row)
+        return forward + 6;
+    end
+    return (fault == ERR_NONE) ? forward + code.w + 13 : forward + 7;
+  endfunction
+
+  // A commit request is performed in the cycle after its write is accepted, and the commit
+  // interrupt follows the end of the pass by two cycles, so irq rises pass_cycles + 3 cycles
+  // after the acceptance. Nothing else may use the register port meanwhile.
+  task automatic commit_time(chv_code code, int reg_n, string what);
+    byte fault;
+    int row;
+    int index;
+    int unsigned performed;
+    int unsigned raised;
+    bit [1:0] resp;
+    code.check_pass(fault, row, index);
+    if (reg_n != code.n) fault = ERR_DIMS;
+    env.reg_write(`CHV_REG_IRQ_ENABLE, 32'h0);
+    env.reg_write(`CHV_REG_IRQ_STATUS, 32'h1f);
+    env.reg_write(`CHV_REG_IRQ_ENABLE, 32'h1 << `CHV_IRQ_COMMIT);
+    env.reg_write(`CHV_REG_CODE_N, reg_n);
+    env.reg_write(`CHV_REG_CODE_M, code.m);
+    fork
+      env.axil.write(`CHV_REG_CODE_COMMIT, code.w, resp, performed);
+      begin
+        do @(posedge env.ctl.clk); while (!env.ctl.irq);
+        raised = env.ctl.cycle;
+      end
+    join
+    if (int'(raised - performed) != pass_cycles(code, fault, row) + 3)
+      chv_log::error($sformatf("commit of a %s: irq %0d cycles after the commit write, expected %0d", what,
+                               int'(raised - performed), pass_cycles(code, fault, row) + 3));
+    expect_code_state(fault == ERR_NONE ? 2'd2 : 2'd3, fault, what);
+    env.reg_write(`CHV_REG_IRQ_ENABLE, 32'h0);
+    env.reg_write(`CHV_REG_IRQ_STATUS, 32'h1f);
+    uncommitted();
   endtask
 
   task automatic axi_bursts();
