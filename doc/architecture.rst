@@ -44,8 +44,9 @@ weight-13 checks fill 52 of 64 slots, so 16,384 edges can need 316 rows in
 the large build. In the small build a check of weight 9 to 16 takes a row of
 its own, so 512 checks can need 512 rows.
 
-When the code is committed, a check pass reads the table forward and then
-backward (about 2W cycles), finds every table fault and marks each slot as
+When the code is committed, a check pass reads the table forward, one
+descriptor a cycle, and then backward (about M + W cycles), finds every table
+fault and marks each slot as
 the first or last occurrence of its variable. These marks drive the late-flip
 test, the history update and the snapshot organization.
 

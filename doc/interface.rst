@@ -209,7 +209,7 @@ Loading the code
 
 The host writes the edge table through ``s_axi``, writes ``CODE_N`` and
 ``CODE_M``, and writes the row count W to ``CODE_COMMIT``. The block then runs
-a check pass over the table, about 2W cycles, and sets ``CODE_STATUS`` to
+a check pass over the table (see `Commit time`_) and sets ``CODE_STATUS`` to
 committed or failed. The committed N, M and W are used until the committed
 state is cleared.
 
@@ -299,6 +299,29 @@ names every check from 0 to M-1 exactly once.
 The pass also marks, for every active slot, whether it is the first
 occurrence of its variable in table order and whether it is the last. A
 variable below N that appears in no slot is allowed; it keeps its prior.
+
+Commit time
+~~~~~~~~~~~
+
+The check pass reads the table forward and, when the table passes, backward.
+In the forward pass a row takes one cycle for each descriptor up to and
+including its last valid descriptor, and one cycle when it has no valid
+descriptor. F(r) is the sum of these cycles over rows 0 to r, and F is the
+sum over all W rows. ``CODE_STATUS`` reads check pass running for exactly T
+cycles, starting in the cycle after the commit request is performed, and the
+``commit`` interrupt bit is set one cycle after ``CODE_STATUS`` changes.
+
+==========================================  ==============
+Outcome                                     T
+==========================================  ==============
+table passes                                F + W + 13
+``DIMS``                                    2
+row fault (0x11 to 0x17) in row r           F(r) + 6
+``EDGES`` or ``CHECK_MISSING``              F + 7
+==========================================  ==============
+
+For a table that passes, F is M plus the number of idle rows. No commit
+takes more than ``M_MAX + 2 * W_MAX + 12`` cycles.
 
 Prior buffers
 ~~~~~~~~~~~~~

@@ -333,8 +333,10 @@ from ``job_start`` until the result is handed over and names the job that an
 abort of ``run_tag`` reaches. ``synd_release`` frees the job's syndrome
 buffer when decoding ends or when a job starts without decoding.
 
-The result is handed over with ``res_valid`` and ``res_ready``. ``chv_synd``
-sends the header and, when ``res_corr`` is set, ``ceil(code_n/64)`` words of
+``chv_bt`` offers the result with ``res_valid`` for one cycle, and ``chv_synd``
+takes it in that cycle. No ready is needed, because ``chv_bt`` leaves its
+send state only on ``result_done``, after the formatter's last beat, so the
+formatter is free whenever a result is offered. ``chv_synd`` sends the header and, when ``res_corr`` is set, ``ceil(code_n/64)`` words of
 the best array, then pulses ``result_done`` with the tag, status and error
 code in the cycle after the last beat is accepted. ``chv_regs_q`` pushes the
 completion record and counts. ``result_busy`` is high while a packet is
@@ -355,6 +357,45 @@ of its first row to the issue of its last row, plus one) and ``perf_slots``
 (the active slots of its rows). Rows and cycles of a sweep dropped at the end
 of a job are never reported.
 
+Check pass
+----------
+
+``chv_code_check`` runs the check pass with the edge-table read port to
+itself. It issues at most one row a cycle, forward from row 0 and, when the
+table passes, backward from row W - 1, through five register stages.
+
+======  ==================================================================
+Stage   Work
+======  ==================================================================
+A       table row at the memory output, descriptor walk over the check
+        seen bits (forward pass only)
+L       row registered, prefix sum of the weights, the checks that need no
+        pass state (weight, overflow, check range, variable range, bank)
+B       bank crossbar of the row's variables
+S       variable and layer seen bits read and set, totals, fault select in
+        the order of the fault table
+C       occurrence flags and descriptor starts written
+======  ==================================================================
+
+In the forward pass a row stays in A for one cycle per descriptor up to its
+last valid one. Each cycle reads the seen bit of one check index and sets
+it, so the ``M_MAX`` seen bits have one read port and one write port whatever
+``CPW`` is. While A holds a row, no row is issued, and the table memory keeps
+its read data because it is not read. Rows are walked in table order, one
+descriptor after the other, so the first seen bit found set is the first
+repeat in table order, including a repeat within the row. Its descriptor
+index travels with the row to S, where it ranks below the weight, overflow
+and range faults of the row and above its variable and layer faults.
+
+A fault found in S sets the result and drops the faulty row and every row
+behind it, so a failing table writes the flags of the rows before the fault
+only, and ``finish`` follows in the next cycle. The pass state is cleared in
+one cycle before the forward pass. The seen bits are flops and not a
+``chv_ram_1p`` store. At 2,048 bits the wrapper would give flops as well, but
+without that clear, so each commit would need a clear loop or a generation
+count. The commit time of the interface specification follows from these
+rules.
+
 Memories
 --------
 
@@ -370,6 +411,7 @@ snapshots         6 x 320 rows x 800 bits                       1P      chv_bt
 per-variable      64 banks x 64 rows x 19 bits, flops           --      chv_vnu
 syndromes         2 x 2048 bits, flops                          --      chv_synd
 hard decisions    2 x 4096 bits, flops                          --      chv_vnu
+check pass state  2 x 4096 + 2048 seen bits, flops              --      chv_code
 ================  ============================================  ======  ==========
 
 Memories sit behind ``chv_ram_1p`` and ``chv_ram_2p``. Both have a read
