@@ -409,8 +409,8 @@ The testbench compares:
 
 * the fault code, row and index at ``finish``, and a single ``finish`` per
   commit, with ``busy`` low after it,
-* the cycle of ``finish`` against the drain of the five register stages
-  given in the synthesis notes,
+* the cycle of ``finish`` against the commit time of the interface
+  specification,
 * every flag write of a passing table (row, direction, occurrence bits,
   descriptor starts and slot count), the count of flag writes of every
   commit, and the flag writes of the rows before the fault of a failing one,
@@ -425,6 +425,14 @@ scratch copies of the unit, the testbench failed the check pass of
 lookups read pass state one cycle old, a copy that marks every active slot
 as a first and a last occurrence, and a copy in which a later row fault
 overwrites the first.
+
+With the descriptor walk of ``719d8f6``, seeds 1 to 6 of both builds with 600
+tables each passed in the team simulator, and the four runs of the test list
+passed in it and in Verilator. The testbench failed the check pass of
+``510f29f`` (commit time and flag writes), mutants m12, m13 and m14, and
+three faults of the walk planted on copies: the repeat index taken from the
+current descriptor, a seen bit set only in the last cycle of a row, and a
+repeat flag that is not kept over the walk.
 
 Tests
 -----
@@ -612,7 +620,10 @@ Test                       Checks                                               
                            job is queued, a table write during the check
                            pass (SLVERR, the pass result and later jobs use
                            the old table), a prior write into the buffer of a
-                           queued job (SLVERR, the other buffer written)
+                           queued job (SLVERR, the other buffer written), the
+                           cycle of the ``commit`` interrupt against the
+                           commit time for a passing table with 200 idle
+                           rows, a missing check and N of zero
 ``axi_bursts``             FIXED, WRAP, burst type 3 and every size but 8       R5
                            bytes write nothing. A burst over the reserved
                            bytes of row 0 into row 1 and a burst past the end
@@ -1271,6 +1282,11 @@ bit set                                         function is called only when
 ``chv_vnu.v``, forcing from a prior written     a forced variable whose prior
 as -32                                          was written as -32
 ==============================================  ==============================
+
+The first two arms were removed after this run. ``ST_RESULT`` waits for no
+ready (``1aaa500``), because the formatter is free in every cycle in which
+``chv_bt`` offers a result, which ``chv_synd_sva`` asserts. The no-bit case of
+``lowest_desc`` was dropped with the descriptor walk (``719d8f6``).
 
 Mutation testing
 ----------------
