@@ -21,13 +21,14 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-~pdr: read_slang --single-unit -I . chv_osd_formal_defs.vh chv_ram_1p.v chv_osd_out.v chv_osd_out_formal.sv --top chv_osd_out_formal
-pdr: read_slang --single-unit -D CHV_OSD_FORMAL_STATE_ONLY -I . chv_osd_formal_defs.vh chv_ram_1p.v chv_osd_out.v chv_osd_out_formal.sv --top chv_osd_out_formal
+~pdr: read_slang --single-unit -I . chv_osd_formal_defs.vh chv_ram_1p.v chv_osd_walk.v chv_osd_out.v chv_osd_out_formal.sv --top chv_osd_out_formal
+pdr: read_slang --single-unit -D CHV_OSD_FORMAL_STATE_ONLY -I . chv_osd_formal_defs.vh chv_ram_1p.v chv_osd_walk.v chv_osd_out.v chv_osd_out_formal.sv --top chv_osd_out_formal
 prep -top chv_osd_out_formal
 
 [files]
 rtl/chv_osd_defs.vh
 formal/chv_osd_formal_defs.vh
 rtl/chv_ram_1p.v
+rtl/chv_osd_walk.v
 rtl/chv_osd_out.v
 formal/chv_osd_out_formal.sv

@@ -233,7 +233,7 @@ module chv_osd_out_formal (
       (code_n != '0 && code_n <= `CHV_OSD_N_MAX));
 
   // a committed table has ascending pointers and columns of at most COL_WEIGHT_MAX edges
-  wire        ptr_arrival = dut.ptr_wait_reg;
+  wire        ptr_arrival = dut.u_walk.ptr_wait_reg;
   wire [15:0] weight = ptr_rd_end - ptr_rd_start;
   wire [ 7:0] words = (weight == 16'd0) ? 8'd0 :
       8'(((ptr_rd_end - 16'd1) >> 2) - (ptr_rd_start >> 2) + 16'd1);
@@ -447,26 +447,30 @@ module chv_osd_out_formal (
   // final check, every cycle of the pass spends one of the potential below, and a column's
   // own W_j + 2 pays for its walk
   wire [7:0] rot_left = 8'(C_MAX) - 8'(dut.rot_count_reg);
-  wire [15:0] span_start_first = dut.span_rd_reg ? dut.span_start_reg[1] : dut.span_start_reg[0];
-  wire [15:0] span_end_first = dut.span_rd_reg ? dut.span_end_reg[1] : dut.span_end_reg[0];
-  wire [15:0] span_start_second = dut.span_rd_reg ? dut.span_start_reg[0] : dut.span_start_reg[1];
-  wire [15:0] span_end_second = dut.span_rd_reg ? dut.span_end_reg[0] : dut.span_end_reg[1];
+  wire [15:0] span_start_first = dut.u_walk.span_rd_reg ?
+      dut.u_walk.span_start_reg[1] : dut.u_walk.span_start_reg[0];
+  wire [15:0] span_end_first = dut.u_walk.span_rd_reg ?
+      dut.u_walk.span_end_reg[1] : dut.u_walk.span_end_reg[0];
+  wire [15:0] span_start_second = dut.u_walk.span_rd_reg ?
+      dut.u_walk.span_start_reg[0] : dut.u_walk.span_start_reg[1];
+  wire [15:0] span_end_second = dut.u_walk.span_rd_reg ?
+      dut.u_walk.span_end_reg[0] : dut.u_walk.span_end_reg[1];
   wire [15:0] span_weight_first = span_end_first - span_start_first;
   wire [15:0] span_weight_second = span_end_second - span_start_second;
   wire [7:0] span_words_first = (span_weight_first == 16'd0) ? 8'd0 :
       8'(((span_end_first - 16'd1) >> 2) - (span_start_first >> 2) + 16'd1);
   wire [7:0] span_words_second = (span_weight_second == 16'd0) ? 8'd0 :
       8'(((span_end_second - 16'd1) >> 2) - (span_start_second >> 2) + 16'd1);
-  wire [7:0] span_cost = (dut.span_count_reg != 2'd0 ? span_words_first + 8'd1 : 8'd0) +
-      (dut.span_count_reg == 2'd2 ? span_words_second + 8'd1 : 8'd0);
-  wire [7:0] word_cost = dut.col_active_reg ?
-      8'(dut.word_stop_reg) - 8'(dut.word_cur_reg) + 8'd1 : 8'd0;
+  wire [7:0] span_cost = (dut.u_walk.span_count_reg != 2'd0 ? span_words_first + 8'd1 : 8'd0) +
+      (dut.u_walk.span_count_reg == 2'd2 ? span_words_second + 8'd1 : 8'd0);
+  wire [7:0] word_cost = dut.u_walk.col_active_reg ?
+      8'(dut.u_walk.word_last_reg) - 8'(dut.u_walk.word_cur_reg) + 8'd1 : 8'd0;
   wire walk_pending = rot_left != 8'd0 || dut.xtest_valid_reg || dut.col_count_reg != '0 ||
-      dut.ptr_wait_reg || dut.span_count_reg != 2'd0 || dut.col_active_reg;
-  wire [7:0] tail_cost = (walk_pending || dut.apply_valid_reg) ? 8'd4 :
-      (dut.tog_valid_reg != '0) ? 8'd3 : 8'd2;
+      dut.u_walk.ptr_wait_reg || dut.u_walk.span_count_reg != 2'd0 || dut.u_walk.col_active_reg;
+  wire [7:0] tail_cost = (walk_pending || dut.u_walk.apply_valid_reg) ? 8'd4 :
+      (dut.u_walk.tog_valid_reg != '0) ? 8'd3 : 8'd2;
   wire [7:0] potential = (state == OUT_ZERO) ? 8'd1 : 8'd4 * rot_left +
-      8'd3 * 8'(dut.xtest_valid_reg) + 8'd2 * 8'(dut.col_count_reg) + 8'(dut.ptr_wait_reg) +
+      8'd3 * 8'(dut.xtest_valid_reg) + 8'd2 * 8'(dut.col_count_reg) + 8'(dut.u_walk.ptr_wait_reg) +
       span_cost + word_cost + tail_cost;
 
   final_pass_states :
@@ -475,26 +479,27 @@ module chv_osd_out_formal (
 
   final_pass_flushed :
   assert property (@(posedge clk) !checking || state == OUT_XPASS || (
-      !dut.xtest_valid_reg && dut.col_count_reg == '0 && !dut.ptr_wait_reg &&
-      dut.span_count_reg == 2'd0 && !dut.col_active_reg && !dut.apply_valid_reg &&
-      dut.tog_valid_reg == '0 && (state != OUT_ZERO || dut.rot_count_reg == C_MAX)));
+      !dut.xtest_valid_reg && dut.col_count_reg == '0 && !dut.u_walk.ptr_wait_reg &&
+      dut.u_walk.span_count_reg == 2'd0 && !dut.u_walk.col_active_reg &&
+      !dut.u_walk.apply_valid_reg && dut.u_walk.tog_valid_reg == '0 &&
+      (state != OUT_ZERO || dut.rot_count_reg == C_MAX)));
 
   final_pass_columns :
   assert property (@(posedge clk) !checking || (dut.rot_count_reg <= C_MAX &&
       8'(dut.col_count_reg) + 8'(dut.xtest_valid_reg) <= 8'(dut.rot_count_reg) &&
-      {1'b0, dut.span_count_reg} + {2'b00, dut.ptr_wait_reg} <= 3'd2 &&
+      {1'b0, dut.u_walk.span_count_reg} + {2'b00, dut.u_walk.ptr_wait_reg} <= 3'd2 &&
       (!dut.xtest_valid_reg || dut.rot_count_reg != '0) &&
       dut.col_wr_reg == dut.col_rd_reg + dut.col_count_reg[3:0] &&
-      dut.span_wr_reg == (dut.span_rd_reg ^ dut.span_count_reg[0])));
+      dut.u_walk.span_wr_reg == (dut.u_walk.span_rd_reg ^ dut.u_walk.span_count_reg[0])));
 
   final_pass_spans :
   assert property (@(posedge clk) !checking || state != OUT_XPASS || (
-      (dut.span_count_reg == 2'd0 || (span_start_first <= span_end_first &&
+      (dut.u_walk.span_count_reg == 2'd0 || (span_start_first <= span_end_first &&
       span_end_first <= `CHV_OSD_E_MAX && span_weight_first <= `CHV_OSD_COL_WEIGHT_MAX)) &&
-      (dut.span_count_reg != 2'd2 || (span_start_second <= span_end_second &&
+      (dut.u_walk.span_count_reg != 2'd2 || (span_start_second <= span_end_second &&
       span_end_second <= `CHV_OSD_E_MAX && span_weight_second <= `CHV_OSD_COL_WEIGHT_MAX)) &&
-      (!dut.col_active_reg || (dut.word_cur_reg <= dut.word_stop_reg &&
-      8'(dut.word_stop_reg) - 8'(dut.word_cur_reg) < 8'd5))));
+      (!dut.u_walk.col_active_reg || (dut.u_walk.word_cur_reg <= dut.u_walk.word_last_reg &&
+      8'(dut.u_walk.word_last_reg) - 8'(dut.u_walk.word_cur_reg) < 8'd5))));
 
   final_check_bound :
   assert property (@(posedge clk) !checking || !final_window || final_slack_now >= 0);

@@ -301,9 +301,9 @@ module chv_osd_select_formal (
     return first <= last && last <= `CHV_OSD_E_MAX && last - first <= `CHV_OSD_COL_WEIGHT_MAX;
   endfunction
 
-  wire [1:0] span_count = dut.span_count_reg;
+  wire [1:0] span_count = dut.u_walk.span_count_reg;
   wire [1:0] index_count = dut.index_count_reg;
-  wire head = dut.span_rd_reg;
+  wire head = dut.u_walk.span_rd_reg;
   wire hold_items = dut.hold_valid_reg && hard_held != 64'd0;
   wire [HARD_WORD_W:0] unissued = dut.scan_issued_reg ? '0 :
       (HARD_WORD_W + 1)'(hard_words) - {1'b0, dut.scan_addr_reg};
@@ -317,19 +317,20 @@ module chv_osd_select_formal (
   int potential;
 
   always_comb begin
-    head_first = dut.span_start_reg[head];
-    head_last = dut.span_end_reg[head];
-    next_first = dut.span_start_reg[!head];
-    next_last = dut.span_end_reg[!head];
-    pending = dut.col_active_reg ? int'(dut.word_last_reg) - int'(dut.word_cur_reg) + 1 : 0;
+    head_first = dut.u_walk.span_start_reg[head];
+    head_last = dut.u_walk.span_end_reg[head];
+    next_first = dut.u_walk.span_start_reg[!head];
+    next_last = dut.u_walk.span_end_reg[!head];
+    pending = dut.u_walk.col_active_reg ?
+        int'(dut.u_walk.word_last_reg) - int'(dut.u_walk.word_cur_reg) + 1 : 0;
     if (span_count != 2'd0) begin
       pending += span_cost(head_first, head_last);
     end
     if (span_count == 2'd2) begin
       pending += span_cost(next_first, next_last);
     end
-    drain = (dut.col_active_reg || span_count != 2'd0 || dut.apply_valid_reg) ? 3 :
-        (dut.tog_valid_reg != '0 || dut.hold_valid_reg) ? 2 : 1;
+    drain = (dut.u_walk.col_active_reg || span_count != 2'd0 || dut.u_walk.apply_valid_reg) ? 3 :
+        (dut.u_walk.tog_valid_reg != '0 || dut.hold_valid_reg) ? 2 : 1;
     arrival = 0;
     if (unissued != '0) begin
       arrival = 4 + int'(unissued) - int'(ptr_arrival) - int'(index_count);
@@ -353,19 +354,19 @@ module chv_osd_select_formal (
 
   walk_stages :
   assert property (@(posedge clk) !checking || !walking || (
-      ptr_arrival == dut.ptr_wait_reg && index_count <= 2'd2 &&
+      ptr_arrival == dut.u_walk.ptr_wait_reg && index_count <= 2'd2 &&
       {1'b0, span_count} + {2'b0, ptr_arrival} <= 3'd2 &&
       (!dut.bits_valid_reg || (dut.bits_reg != 64'd0 &&
       dut.bits_multi_reg == ($countones(dut.bits_reg) > 1))) &&
-      (!dut.col_active_reg || dut.word_cur_reg <= dut.word_last_reg) &&
+      (!dut.u_walk.col_active_reg || dut.u_walk.word_cur_reg <= dut.u_walk.word_last_reg) &&
       (span_count == 2'd0 || span_ordered(head_first, head_last)) &&
       (span_count != 2'd2 || span_ordered(next_first, next_last)) &&
       (dut.scan_issued_reg || {1'b0, dut.scan_addr_reg} < (HARD_WORD_W + 1)'(hard_words)) &&
-      dut.span_wr_reg == (head ^ span_count[0]) &&
+      dut.u_walk.span_wr_reg == (head ^ span_count[0]) &&
       dut.index_wr_reg == (dut.index_rd_reg ^ index_count[0]) &&
       (dut.scan_issued_reg || (!dut.bits_valid_reg && index_count == 2'd0 && !ptr_arrival &&
-      span_count == 2'd0 && !dut.col_active_reg && !dut.apply_valid_reg &&
-      dut.tog_valid_reg == '0 && dut.hold_valid_reg == (dut.scan_addr_reg != '0))) &&
+      span_count == 2'd0 && !dut.u_walk.col_active_reg && !dut.u_walk.apply_valid_reg &&
+      dut.u_walk.tog_valid_reg == '0 && dut.hold_valid_reg == (dut.scan_addr_reg != '0))) &&
       hard_arrival == (dut.hold_valid_reg && $past(sel_hard_rd_en)) &&
       owed + arrived == (dut.hold_valid_reg ? COUNT_W'($countones(hard_held)) : '0) +
       (dut.bits_valid_reg ? COUNT_W'($countones(dut.bits_reg)) : '0) + {6'd0, index_count} &&
@@ -376,8 +377,8 @@ module chv_osd_select_formal (
 
   // reachability
   walk_done_cover :
-  cover property (@(posedge clk) checking && selecting && elapsed == '0 && dut.held_valid_reg &&
-      held_n > 8'd64);
+  cover property (@(posedge clk) checking && selecting && elapsed == '0 &&
+      dut.u_walk.held_valid_reg && held_n > 8'd64);
 
   build_cover :
   cover property (@(posedge clk) checking && followed && build_start);

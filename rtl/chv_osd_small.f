@@ -5,6 +5,7 @@ rtl/chv_osd_regs.v
 rtl/chv_osd_table_pass.v
 rtl/chv_osd_table.v
 rtl/chv_osd_intake.v
+rtl/chv_osd_walk.v
 rtl/chv_osd_select.v
 rtl/chv_osd_elim.v
 rtl/chv_osd_cs.v

@@ -33,8 +33,6 @@ module chv_osd_out_sva (
     input wire                         xtest_valid_reg,
     input wire [                  1:0] queue_count_reg,
     input wire                         rd_wait_reg,
-    input wire [                  1:0] span_count_reg,
-    input wire                         ptr_wait_reg,
     input wire                         clr_state_reg,
     input wire [                  2:0] state_reg
 );
@@ -257,9 +255,6 @@ module chv_osd_out_sva (
 
   column_fifo_bounded :
   assert property (col_count_reg + xtest_valid_reg <= FIFO_DEPTH);
-
-  span_fifo_bounded :
-  assert property (span_count_reg + ptr_wait_reg <= 2'd2);
 
   output_buffer_bounded :
   assert property (queue_count_reg + rd_wait_reg <= 2'd2);

@@ -25,13 +25,9 @@ module chv_osd_select_sva (
     input wire [    `CHV_OSD_C_W-1:0] list_count,
     input wire [ `CHV_OSD_HIST_W-1:0] eligible_count,
     input wire [                 3:0] res_toggle_valid,
-    input wire [                 3:0] tog_valid_reg,
+    input wire [                 3:0] tog_valid,
     input wire [                 1:0] index_count_reg,
-    input wire [                 1:0] span_count_reg,
-    input wire                        ptr_wait_reg,
-    input wire                        col_active_reg,
-    input wire                        apply_valid_reg,
-    input wire                        held_valid_reg,
+    input wire                        walk_idle,
     input wire [                 2:0] state_reg
 );
 
@@ -121,21 +117,14 @@ module chv_osd_select_sva (
   index_fifo_bounded :
   assert property (index_count_reg <= 2'd2);
 
-  span_fifo_bounded :
-  assert property (span_count_reg + ptr_wait_reg <= 2'd2);
-
   reads_only_in_walk :
   assert property (sel_hard_rd_en || sel_ptr_rd_en || sel_chk_rd_en |-> state_reg == SEL_WALK);
 
   walk_empty_outside_walk :
-  assert property (state_reg != SEL_WALK |-> index_count_reg == 2'd0 && span_count_reg == 2'd0 &&
-      !col_active_reg && !apply_valid_reg);
-
-  word_held_only_in_walk :
-  assert property (job_take |=> !held_valid_reg);
+  assert property (state_reg != SEL_WALK |-> index_count_reg == 2'd0 && walk_idle);
 
   one_toggle_source :
-  assert property (!(|tog_valid_reg && |res_toggle_valid));
+  assert property (!(|tog_valid && |res_toggle_valid));
 
   soft_reads_after_walk :
   assert property (soft_rd_en |-> state_reg != SEL_WALK && state_reg != SEL_IDLE);
