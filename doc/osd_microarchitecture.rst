@@ -27,14 +27,17 @@ Unit                  Contents
                       (syndrome, hard decisions, soft values, histogram,
                       settings, tag, error), buffer order
 ``chv_osd_select``    job control (take, core busy, abort decision), residual
-                      register and walk, histogram prefix, counting sort, list
+                      register, hard-decision scan, histogram prefix,
+                      counting sort, list
+``chv_osd_walk``      column walk (pointer read, span FIFO, check words,
+                      toggles), one instance in select and one in out
 ``chv_osd_elim``      check-to-row map and its clear, build, covered flags,
                       elimination array, Gauss-Jordan steps, rank and
                       consistency
 ``chv_osd_cs``        capture of the free columns, candidate generation, cost
                       tree, best candidate
-``chv_osd_out``       correction bitmap, final check walk, result formatter on
-                      m_axis
+``chv_osd_out``       correction bitmap, x test and column FIFO of the final
+                      check, result formatter on m_axis
 ``chv_osd_top``       instances and wiring
 ====================  ==========================================================
 
@@ -215,16 +218,13 @@ word   Takes the next column in a boundary cycle, then reads its    1 + 2
        one-hot decodes.
 =====  ===========================================================  =======
 
-The word stage keeps the index of the last check word it read, and the RAM
-holds that word on ``chk_rd_data`` because no other unit reads the table
-during the walk. When a column's first word is that word, the boundary cycle
-applies it with the new column's mask instead of reading it again, so a word
-shared by consecutive columns is read once. A column then takes one boundary
-cycle plus one cycle for every word not already held, at most ``W_j + 1``.
-The held index is cleared at the take. The walk ends when the scan has passed
-word ``ceil(N/64) - 1`` and the FIFOs and the toggle stage are empty. The
-word stage is the slowest and never waits for more than the scan's own time,
-which gives the residual term.
+The ptr and word stages are the column walk (``chv_osd_walk``), which
+takes its columns from the index FIFO. It runs in ``SEL_WALK`` and is
+flushed at the take and at ``core_abort``, so the held word is forgotten
+between jobs. The walk ends when the scan has passed word ``ceil(N/64) - 1``,
+the index FIFO is empty and the column walk is idle. The word stage is the
+slowest and never waits for more than the scan's own time, which gives the
+residual term.
 
 ``SEL_PREFIX`` turns ``job_hist`` into 128 start offsets, eight bins a cycle
 over 16 cycles, with a running sum. Each group of eight bins passes three
@@ -275,6 +275,55 @@ Signal                Width             Meaning
 ``residual_zero``     1                 ``r`` is zero, two cycles after the
                                         last toggle
 ====================  ================  ==========================================
+
+Column walk (``chv_osd_walk``)
+------------------------------
+
+The column walk turns a stream of columns into toggles of their checks in
+``r``. Select and out each hold one instance, and the two instances differ
+only in their run enable, flush and column source. A column is taken from the source
+when the span FIFO and the pointer read in flight leave room for it, and its
+pointers ``p_j`` and ``p_{j+1}`` arrive in the next cycle. The span FIFO
+holds two columns. The word stage takes the next span in a boundary cycle,
+then reads its check words one a cycle, masks the edges outside ``[p_j,
+p_{j+1})`` and registers up to four check indices with their valid bits.
+
+The word stage keeps the index of the last check word it read, and the RAM
+holds that word on ``chk_rd_data`` because no other unit reads the table
+while a walk runs. When a column's first word is that word, the boundary
+cycle applies it with the new column's mask instead of reading it again, so a
+word shared by consecutive columns is read once. A column then takes one
+boundary cycle plus one cycle for every word not already held, at most
+``W_j + 1``. An empty column takes one boundary cycle.
+
+====================  ================  ==========================================
+Signal                Width             Meaning
+====================  ================  ==========================================
+``run``               1, in             walk enable, dropped only with a flush
+                                        or while the walk is idle
+``flush``             1, in             empties the FIFO and the stages and
+                                        forgets the held word
+``col_valid``         1, in             the column source is not empty
+``col_pop``           1                 column taken, and its pointer read
+``ptr_rd_start``      16, in            ``p_j``, the cycle after ``col_pop``
+``ptr_rd_end``        16, in            ``p_{j+1}``
+``chk_rd_en``         1                 check word read
+``chk_rd_word``       ``CHK_WORD_W``
+``chk_rd_data``       64, in            four 16-bit fields, a cycle after the
+                                        read
+``tog_valid``         4                 checks to toggle in ``r``
+``tog_check``         ``4*CHK_W``
+``idle``              1                 no pointer read in flight, FIFO and
+                                        stages empty, no toggles
+====================  ================  ==========================================
+
+====================  ======================  ===============================
+Instance              ``run``                 ``flush``, column source
+====================  ======================  ===============================
+``u_select.u_walk``   ``SEL_WALK``, no abort  take or abort, index FIFO
+``u_out.u_walk``      ``OUT_XPASS``, no       reset, abort or a state other
+                      abort                   than ``OUT_XPASS``, column FIFO
+====================  ======================  ===============================
 
 Build and elimination (``chv_osd_elim``)
 ----------------------------------------
@@ -412,11 +461,10 @@ in its pivot row), or when it is a flipped free column. Such columns enter a
 16-entry FIFO, and the rotation pauses while the FIFO is full. The walk takes
 each column from the FIFO, reads ``list_c_var``, sets the variable's bitmap
 bit, reads the column's pointers and check words, and toggles its checks in
-``r`` through ``res_toggle_valid``. The walk has the pointer, span FIFO and
-word stages of the residual walk, with the same reuse of a held check word.
-The pass ends when the ``C_MAX`` pulses are done and the x test, the FIFOs
-and the toggle register are empty, and ``residual_zero`` is sampled in the
-one cycle of ``OUT_ZERO`` that follows.
+``r`` through ``res_toggle_valid``. The walk is the second instance of
+``chv_osd_walk``. The pass ends when the ``C_MAX`` pulses are done, the x
+test and the column FIFO are empty and the walk is idle, and
+``residual_zero`` is sampled in the one cycle of ``OUT_ZERO`` that follows.
 
 The header registers take the tag and error from the head job, C and the
 eligible count from select, ``C_u``, R and the rank from elim at
