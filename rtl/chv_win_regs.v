@@ -533,9 +533,32 @@ module chv_win_regs (
   end
 
   // counters, a clear wins over a count
-  wire count_window = cmt_done & ~cmt_header_only;
-  wire count_failed = cmt_done & cmt_failed;
-  wire count_timeout = cmt_done & (cmt_cause == `CHV_WIN_CAUSE_TIMEOUT);
+  // The commit events come late in their cycle from m_axis_commit_tready, so
+  // they are counted one cycle after the packet's last beat.
+  reg count_window;
+  reg count_failed;
+  reg count_timeout;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      count_window  <= 1'b0;
+      count_failed  <= 1'b0;
+      count_timeout <= 1'b0;
+    end else begin
+      count_window  <= cmt_done & ~cmt_header_only;
+      count_failed  <= cmt_done & cmt_failed;
+      count_timeout <= cmt_done & (cmt_cause == `CHV_WIN_CAUSE_TIMEOUT);
+    end
+  end
+
+  // incremented values
+  wire [CNT_W-1:0] rounds_plus = cnt_rounds_reg + 1'b1;
+  wire [CNT_W-1:0] bad_plus = cnt_bad_reg + 1'b1;
+  wire [CNT_W-1:0] dropped_plus = cnt_dropped_reg + 1'b1;
+  wire [CNT_W-1:0] windows_plus = cnt_windows_reg + 1'b1;
+  wire [CNT_W-1:0] failed_plus = cnt_failed_reg + 1'b1;
+  wire [CNT_W-1:0] stale_plus = cnt_stale_reg + 1'b1;
+  wire [CNT_W-1:0] timeouts_plus = cnt_timeouts_reg + 1'b1;
 
   always @(posedge clk) begin
     if (!rst_n || wr_cnt_clear) begin
@@ -548,25 +571,25 @@ module chv_win_regs (
       cnt_timeouts_reg <= {CNT_W{1'b0}};
     end else begin
       if (round_written) begin
-        cnt_rounds_reg <= cnt_rounds_reg + 1'b1;
+        cnt_rounds_reg <= rounds_plus;
       end
       if (round_bad) begin
-        cnt_bad_reg <= cnt_bad_reg + 1'b1;
+        cnt_bad_reg <= bad_plus;
       end
       if (round_dropped) begin
-        cnt_dropped_reg <= cnt_dropped_reg + 1'b1;
+        cnt_dropped_reg <= dropped_plus;
       end
       if (count_window) begin
-        cnt_windows_reg <= cnt_windows_reg + 1'b1;
+        cnt_windows_reg <= windows_plus;
       end
       if (count_failed) begin
-        cnt_failed_reg <= cnt_failed_reg + 1'b1;
+        cnt_failed_reg <= failed_plus;
       end
       if (res_stale) begin
-        cnt_stale_reg <= cnt_stale_reg + 1'b1;
+        cnt_stale_reg <= stale_plus;
       end
       if (count_timeout) begin
-        cnt_timeouts_reg <= cnt_timeouts_reg + 1'b1;
+        cnt_timeouts_reg <= timeouts_plus;
       end
     end
   end
@@ -605,9 +628,9 @@ module chv_win_regs (
         `CHV_WIN_REG_RESULT_TIMEOUT: rd_data[TIMEOUT_W-1:0] = cfg_timeout_reg;
         `CHV_WIN_REG_STATUS: begin
           rd_data[1:0] = status_state;
-          rd_data[2] = job_outstanding;
-          rd_data[3] = last_received;
-          rd_data[4] = build_busy;
+          rd_data[2]   = job_outstanding;
+          rd_data[3]   = last_received;
+          rd_data[4]   = build_busy;
           if (seq_state != `CHV_WIN_STATE_IDLE) begin
             rd_data[8+:`CHV_WIN_SLOT_COUNT_W] = slots_used;
           end

@@ -58,79 +58,97 @@ module chv_win_scatter (
   localparam [2:0] PK_EXTRA = 3'd3;
   localparam [2:0] PK_STALE = 3'd4;
 
-  reg  [                  2:0] packet_reg;
-  reg                          format_bad_reg;
-  reg                          follows_reg;
-  reg  [         STATUS_W-1:0] status_reg;
-  reg  [   `CHV_WIN_ERR_W-1:0] err_reg;
-  reg  [  `CHV_WIN_ITER_W-1:0] iter_reg;
-  reg  [`CHV_WIN_TRIALS_W-1:0] trials_reg;
-  reg  [`CHV_WIN_BEST_U_W-1:0] best_u_reg;
-  reg                          header_reg;
-  reg                          finish_reg;
-  reg                          done_reg;
-  reg                          corrected_reg;
-  reg  [ `CHV_WIN_CAUSE_W-1:0] cause_reg;
-  reg                          stale_reg;
-  reg  [            TAG_W-1:0] stale_tag_reg;
+  reg     [                  2:0] packet_reg;
+  reg                             format_bad_reg;
+  reg                             follows_reg;
+  reg     [         STATUS_W-1:0] status_reg;
+  reg     [   `CHV_WIN_ERR_W-1:0] err_reg;
+  reg     [  `CHV_WIN_ITER_W-1:0] iter_reg;
+  reg     [`CHV_WIN_TRIALS_W-1:0] trials_reg;
+  reg     [`CHV_WIN_BEST_U_W-1:0] best_u_reg;
+  reg                             header_reg;
+  reg                             finish_reg;
+  reg                             done_reg;
+  reg                             corrected_reg;
+  reg     [ `CHV_WIN_CAUSE_W-1:0] cause_reg;
+  reg                             stale_reg;
+  reg     [            TAG_W-1:0] stale_tag_reg;
 
   // correction beats
-  reg  [          COUNT_W-1:0] beats_left_reg;
-  reg  [           VARS_W-1:0] vars_left_reg;
-  reg  [           BEAT_W-1:0] beat_reg;
-  reg  [                 63:0] hold_reg;
-  reg  [           BEAT_W-1:0] hold_beat_reg;
+  reg     [          COUNT_W-1:0] beats_left_reg;
+  reg     [           VARS_W-1:0] vars_left_reg;
+  reg     [           BEAT_W-1:0] beat_reg;
+  reg     [                 63:0] hold_reg;
+  reg     [           BEAT_W-1:0] hold_beat_reg;
 
   // map lookup
-  reg                          lookup_reg;
-  reg                          lookup_half_reg;
-  reg                          update_toggle_reg;
-  reg  [ `CHV_WIN_QUBIT_W-1:0] update_index_reg;
-  reg                          boundary_toggle_reg;
-  reg  [   `CHV_WIN_CHK_W-1:0] boundary_index_reg;
+  reg                             lookup_reg;
+  reg                             lookup_half_reg;
+  reg                             update_toggle_reg;
+  reg     [ `CHV_WIN_QUBIT_W-1:0] update_index_reg;
+  reg                             boundary_toggle_reg;
+  reg     [   `CHV_WIN_CHK_W-1:0] boundary_index_reg;
 
-  // set-bit walk, lowest first, with a log-depth prefix OR
-  wire [                 63:0] prefix              [0:6];
-  wire [                 63:0] below;
-  wire [                 63:0] lowest;
-  wire [                 63:0] rest;
-  reg  [                  5:0] lowest_index;
-
-  // the same on the next holding register, for a registered ready
-  wire [                 63:0] hold_next;
-  wire [                 63:0] next_prefix         [0:6];
-  wire                         next_many;
-  reg                          tready_reg;
-
-  assign prefix[0] = hold_reg;
-  assign next_prefix[0] = hold_next;
-
-  genvar level;
-  generate
-    for (level = 0; level < 6; level = level + 1) begin : g_prefix
-      assign prefix[level+1] = prefix[level] | (prefix[level] << (1 << level));
-      assign next_prefix[level+1] = next_prefix[level] | (next_prefix[level] << (1 << level));
-    end
-  endgenerate
-
-  assign below = {prefix[6][62:0], 1'b0};
-  assign lowest = hold_reg & ~below;
-  assign rest = hold_reg & below;
-  assign next_many = |(hold_next &{next_prefix[6][62:0], 1'b0});
-
-  integer bit_index;
-  integer code_bit;
+  // Set-bit walk, lowest first, in eight groups of eight bits. The groups keep
+  // every priority chain eight long, which synthesis would otherwise lay out
+  // as one ripple through all 64 bits.
+  reg     [                  7:0] group_any;
+  reg     [                  7:0] group_first;
+  reg     [                 63:0] lowest;
+  reg     [                  5:0] lowest_index;
+  wire    [                 63:0] rest;
+  integer                         group;
+  integer                         bit_index;
 
   always @* begin
-    lowest_index = 6'd0;
-    for (code_bit = 0; code_bit < 6; code_bit = code_bit + 1) begin
-      for (bit_index = 0; bit_index < 64; bit_index = bit_index + 1) begin
-        if (((bit_index >> code_bit) & 1) == 1) begin
-          lowest_index[code_bit] = lowest_index[code_bit] | lowest[bit_index];
-        end
+    for (group = 0; group < 8; group = group + 1) begin
+      group_any[group] = |hold_reg[8*group+:8];
+    end
+    for (group = 0; group < 8; group = group + 1) begin
+      group_first[group] = group_any[group];
+      for (bit_index = 0; bit_index < group; bit_index = bit_index + 1) begin
+        group_first[group] = group_first[group] & ~group_any[bit_index];
+      end
+    end
+    for (group = 0; group < 8; group = group + 1) begin
+      for (bit_index = 0; bit_index < 8; bit_index = bit_index + 1) begin
+        lowest[8*group+bit_index] = group_first[group] & hold_reg[8*group+bit_index] &
+            ~|(hold_reg[8*group+:8] & ((8'd1 << bit_index) - 8'd1));
       end
     end
   end
+
+  always @* begin
+    lowest_index = 6'd0;
+    for (bit_index = 0; bit_index < 64; bit_index = bit_index + 1) begin
+      lowest_index = lowest_index | ({6{lowest[bit_index]}} & bit_index[5:0]);
+    end
+  end
+
+  assign rest = hold_reg & ~lowest;
+
+  // ready for the next beat, registered: at most one set bit left in the next cycle
+  function automatic [1:0] count_to_three;
+    input [63:0] bits;
+    reg [1:0] level[0:126];
+    reg [2:0] sum;
+    integer node;
+    begin
+      for (node = 0; node < 64; node = node + 1) begin
+        level[63+node] = {1'b0, bits[node]};
+      end
+      for (node = 62; node >= 0; node = node - 1) begin
+        sum = {1'b0, level[2*node+1]} + {1'b0, level[2*node+2]};
+        level[node] = sum[2] ? 2'd3 : sum[1:0];
+      end
+      count_to_three = level[0];
+    end
+  endfunction
+
+  wire [63:0] hold_next;
+  wire [63:0] beat_bits;
+  wire next_many;
+  reg tready_reg;
 
   // beats, one a cycle unless more than one set bit is left to walk
   wire tready = tready_reg;
@@ -275,9 +293,15 @@ module chv_win_scatter (
     end
   end
 
-  assign hold_next   = correction_beat ? (s_axis_res_tdata & vars_mask) : rest;
+  assign beat_bits = s_axis_res_tdata & vars_mask;
+  assign hold_next = correction_beat ? beat_bits : rest;
+  assign next_many = correction_beat ? (count_to_three(
+      beat_bits
+  ) >= 2'd2) : (count_to_three(
+      hold_reg
+  ) == 2'd3);
 
-  assign map_rd_en   = |hold_reg;
+  assign map_rd_en = |hold_reg;
   assign map_rd_addr = {hold_beat_reg, lowest_index[5:1]};
 
   // entry decode and toggles

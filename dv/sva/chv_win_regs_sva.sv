@@ -254,8 +254,11 @@ module chv_win_regs_sva (
   // counters, a clear wins
   wire clear = wr_en && wr_offset == `CHV_WIN_REG_CNT_CLEAR;
   wire timeout_done = cmt_done && cmt_cause == `CHV_WIN_CAUSE_TIMEOUT;
+  wire window_done = cmt_done && !cmt_header_only;
+  wire failed_done = cmt_done && cmt_failed;
 
-  counters_count :
+  // rounds and stale packets count in the cycle after their event, commit packets one cycle later
+  rounds_counted :
   assert property (settled && !clear |=> cnt_rounds_reg == $past(
       cnt_rounds_reg
   ) + 32'($past(
@@ -268,22 +271,27 @@ module chv_win_regs_sva (
       cnt_dropped_reg
   ) + 32'($past(
       round_dropped
-  )) && cnt_windows_reg == $past(
-      cnt_windows_reg
-  ) + 32'($past(
-      cmt_done && !cmt_header_only
-  )) && cnt_failed_reg == $past(
-      cnt_failed_reg
-  ) + 32'($past(
-      cmt_done && cmt_failed
   )) && cnt_stale_reg == $past(
       cnt_stale_reg
   ) + 32'($past(
       res_stale
+  )));
+
+  commits_counted :
+  assert property (settled && $past(
+      settled
+  ) && !clear |=> cnt_windows_reg == $past(
+      cnt_windows_reg
+  ) + 32'($past(
+      window_done, 2
+  )) && cnt_failed_reg == $past(
+      cnt_failed_reg
+  ) + 32'($past(
+      failed_done, 2
   )) && cnt_timeouts_reg == $past(
       cnt_timeouts_reg
   ) + 32'($past(
-      timeout_done
+      timeout_done, 2
   )));
 
   counters_cleared :
