@@ -112,17 +112,19 @@ module chv_win_build (
       m_less[M_W-1:WORD_W+6], m_less[5:0], start_bits_less[BITS_W-1:BEAT_W+6], start_bits_less[5:0]
   };
 
-  // the job died, so the ring is no longer read for this packet. A reference load can run while a
-  // dead packet of the last stream is still presented, and is never stopped by it.
+  // A dead packet's next beat is zero from the cycle job_dead rises, but the read pipeline stops a
+  // cycle later on dead_reg, because job_dead can come late in the cycle and the pipeline enables
+  // reach every previous and boundary bit. A reference load can run while a dead packet of the last
+  // stream is still presented, and is never stopped by it.
   wire dead_now = packet_reg && (dead_reg || job_dead);
-  wire kill = dead_now && !ref_only_reg;
+  wire kill = packet_reg && dead_reg && !ref_only_reg;
 
   // packer and output
   wire out_free = !out_valid_reg || m_axis_synd_tready;
   wire out_take = out_valid_reg && m_axis_synd_tready;
   wire fill_full = (fill_reg >= 8'd64);
   wire beat_ready = fill_full || (last_in_reg && fill_reg != 8'd0);
-  wire emit_live = packet_reg && !dead_now && out_free && !loaded_all_reg && beat_ready;
+  wire emit_live = packet_reg && !dead_reg && out_free && !loaded_all_reg && beat_ready;
   wire emit_dead = dead_now && out_free && !loaded_all_reg;
   wire emit = emit_live || emit_dead;
 
@@ -333,7 +335,7 @@ module chv_win_build (
       pack_reg    <= 128'd0;
       fill_reg    <= {FILL_W{1'b0}};
       last_in_reg <= 1'b0;
-    end else if (dead_now || packet_start) begin
+    end else if (kill || packet_start) begin
       pack_reg    <= 128'd0;
       fill_reg    <= {FILL_W{1'b0}};
       last_in_reg <= 1'b0;

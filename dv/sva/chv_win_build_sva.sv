@@ -222,12 +222,12 @@ module chv_win_build_sva (
   dead_beats_zero :
   assert property (settled && new_beat && $past(dead_now) |-> m_axis_synd_tdata == 64'd0);
 
-  // ring reads
+  // ring reads, none from the cycle after the job died
   no_read_when_idle :
   assert property (ring_rd_en |-> !build_ready);
 
   no_read_after_dead :
-  assert property (ring_rd_en && !load |-> !dead_now);
+  assert property (ring_rd_en && !load |-> !dead);
 
   read_of_real_round :
   assert property (ring_rd_en |-> 32'(read_round6) < real_rounds && 32'(read_word) < words);
@@ -245,7 +245,7 @@ module chv_win_build_sva (
   wire [31:0] move_round = moves / words;
 
   capture_of_capture_round :
-  assert property (capture_en |-> s1_move && move_round == capture && (load || !dead_now));
+  assert property (capture_en |-> s1_move && move_round == capture && (load || !dead));
 
   capture_of_whole_round :
   assert property (build_done && (load || !dead) |-> captures == words);

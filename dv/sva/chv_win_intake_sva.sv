@@ -180,9 +180,10 @@ module chv_win_intake_sva (
   write_slot_of_newest_round :
   assert property (ring_wr_en |-> ring_wr_addr[WORD_W+:SLOT_W] == rounds_in[SLOT_W-1:0] - 1'b1);
 
-  // the slot's previous round, rounds_in - 65, is committed
+  // the slot's previous round, rounds_in - 65, is committed. The round written may already be free,
+  // because the reference round's slot is freed in the cycle its last word is written.
   write_to_free_slot :
-  assert property (ring_wr_en |-> in_use <= 32'(SLOTS) && in_use != 32'd0);
+  assert property (ring_wr_en |-> in_use <= 32'(SLOTS));
 
 endmodule
 
