@@ -46,6 +46,7 @@ module chv_win_build (
   localparam TAG_W = `CHV_WIN_TAG_W;
   localparam BITS_W = `CHV_WIN_BITS_W;
   localparam BEAT_W = `CHV_WIN_BEAT_W;
+  localparam PACK_W = 192;
   localparam FILL_W = 8;
 
   // packet side
@@ -88,7 +89,7 @@ module chv_win_build (
   reg [63:0] s2_events_reg;
 
   // packer and output beat
-  reg [127:0] pack_reg;
+  reg [PACK_W-1:0] pack_reg;
   reg [FILL_W-1:0] fill_reg;
   reg last_in_reg;
   reg out_valid_reg;
@@ -128,10 +129,13 @@ module chv_win_build (
   wire emit_dead = dead_now && out_free && !loaded_all_reg;
   wire emit = emit_live || emit_dead;
 
-  wire [FILL_W-1:0] fill_after = !emit_live ? fill_reg : fill_full ? fill_reg - 8'd64 : 8'd0;
-  wire [127:0] pack_after = emit_live ? {64'd0, pack_reg[127:64]} : pack_reg;
-  wire pack_accept = s2_valid_reg && (fill_after <= 8'd64);
-  wire [127:0] pack_in = {64'd0, s2_events_reg} << fill_after;
+  // The packer takes a word whenever 64 bits are free without the beat that may leave in the same
+  // cycle, so the ring reads and the previous and boundary enables do not wait for tready.
+  wire pack_accept = s2_valid_reg && (fill_reg <= 8'd128);
+  wire [PACK_W-1:0] pack_in = {128'd0, s2_events_reg} << fill_reg;
+  wire [PACK_W-1:0] pack_merged = pack_accept ? pack_reg | pack_in : pack_reg;
+  wire [FILL_W-1:0] fill_merged = pack_accept ? fill_reg + {1'b0, s2_bits_reg} : fill_reg;
+  wire [FILL_W-1:0] fill_out = fill_full ? 8'd64 : fill_reg;
 
   // the pipeline moves as a whole when the events stage can drain
   wire advance = !s2_valid_reg || pack_accept;
@@ -332,20 +336,17 @@ module chv_win_build (
   // packer
   always @(posedge clk) begin
     if (!rst_n) begin
-      pack_reg    <= 128'd0;
+      pack_reg    <= {PACK_W{1'b0}};
       fill_reg    <= {FILL_W{1'b0}};
       last_in_reg <= 1'b0;
     end else if (kill || packet_start) begin
-      pack_reg    <= 128'd0;
+      pack_reg    <= {PACK_W{1'b0}};
       fill_reg    <= {FILL_W{1'b0}};
       last_in_reg <= 1'b0;
-    end else if (pack_accept) begin
-      pack_reg    <= pack_after | pack_in;
-      fill_reg    <= fill_after + {1'b0, s2_bits_reg};
-      last_in_reg <= last_in_reg || s2_last_reg;
     end else begin
-      pack_reg <= pack_after;
-      fill_reg <= fill_after;
+      pack_reg    <= emit_live ? {64'd0, pack_merged[PACK_W-1:64]} : pack_merged;
+      fill_reg    <= emit_live ? fill_merged - fill_out : fill_merged;
+      last_in_reg <= last_in_reg || (pack_accept && s2_last_reg);
     end
   end
 
