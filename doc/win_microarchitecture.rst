@@ -180,15 +180,18 @@ The build reads one ring word a cycle, round after round, each round starting
 on a new word: ``ceil(m / 64)`` reads a round for W rounds. A word of a round
 past ``build_real``, or of a slot whose ``slot_bad`` is set, is not read; its
 raw value is the previous register's word. The events word ``raw XOR prev``,
-cut to the round's m bits, enters a 128-bit packer at bit offset ``r m + 64
+cut to the round's m bits, enters a 192-bit packer at bit offset ``r m + 64
 w`` of the packet, and a beat leaves the packer whenever 64 bits are ready or
-the packet's last bit is in. The packer stalls the reads while
-``m_axis_synd`` is not ready, with a skid for the read in flight. A read
-takes one cycle, so the read pipeline is ring address, ring data, events and
-packer, and the packet ends at most four cycles after its last read.
+the packet's last bit is in. The packer takes a word while it holds at most
+128 bits, so the reads stall on its fill register alone and not on
+``m_axis_synd_tready`` within the cycle, and a skid keeps the read in flight.
+A read takes one cycle, so the read pipeline is ring address, ring data,
+events and packer, and the packet ends at most four cycles after its last
+read.
 
-When ``job_dead`` is high, the build stops reading and capturing and sends
-the remaining beats of the packet as zeros. ``build_ready`` stays low until
+When ``job_dead`` is high, the next beat of the packet is zero, and from the
+following cycle the build stops reading and capturing and sends the remaining
+beats as zeros. ``build_ready`` stays low until
 that packet has ended, so a held packet holds back the next window's packet
 but not its submit.
 
