@@ -204,9 +204,10 @@ but not its submit.
 
 The sequencer can form a window while the previous window's packet has not
 started behind a held one. That packet's job is dead by then, so the
-sequencer parks only its tag, up to four, and later starts it with
+sequencer parks only its tag, up to three, and later starts it with
 ``job_dead`` high. Packets leave in window order and none is dropped, not even
-by a stop. A fifth parked tag would hold back the next formation.
+by a stop. With three tags parked and the latest window's packet not started,
+four packets wait and no window is formed.
 
 A reference load is accepted while a dead packet of an earlier stream is
 still presented, because in reference mode the decoder takes that packet only

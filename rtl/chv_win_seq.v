@@ -84,8 +84,11 @@ module chv_win_seq (
   localparam SLOT_W = `CHV_WIN_SLOT_W;
   localparam W_MAX = `CHV_WIN_W_MAX;
   localparam TIMER_W = `CHV_WIN_TIMEOUT_W + 8;
+  // Three parked tags and the latest window's own packet make the four packets
+  // that may wait behind a presented one.
   localparam HELD = 4;
   localparam HELD_W = 2;
+  localparam HELD_LIMIT = 3;
 
   // window phases
   localparam PHASE_W = 4;
@@ -184,7 +187,7 @@ module chv_win_seq (
   wire ref_start = in_wait & ~stop_req & ref_arrived;
   wire [ROUND_W-1:0] t0_now = ref_arrived ? {{(ROUND_W - 1) {1'b0}}, 1'b1} : t0_reg;
   wire empty_end = ~ref_pending_reg & last_reg & avail_none;
-  wire held_full = (held_count_reg == HELD);
+  wire held_full = (held_count_reg == HELD_LIMIT);
   wire held_any = (held_count_reg != {(HELD_W + 1) {1'b0}});
   wire form = in_wait & ~ref_pending_reg & ~empty_end & (avail_full | last_reg) & sub_ready &
       ~(packet_pending_reg & held_full) & ~stop_req;
