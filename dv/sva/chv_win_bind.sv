@@ -137,6 +137,8 @@ bind chv_win_seq chv_win_seq_sva u_seq_sva (
     .header_accept(header_accept),
     .state_reg(state_reg),
     .phase(phase_reg),
+    .held_count_reg(held_count_reg),
+    .packet_pending_reg(packet_pending_reg),
     .timeout_now(timeout_now)
 );
 

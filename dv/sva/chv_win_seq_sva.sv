@@ -54,6 +54,8 @@ module chv_win_seq_sva (
     input wire                        header_accept,
     input wire [`CHV_WIN_STATE_W-1:0] state_reg,
     input wire [                 3:0] phase,
+    input wire [                 2:0] held_count_reg,
+    input wire                        packet_pending_reg,
     input wire                        timeout_now
 );
 
@@ -233,6 +235,13 @@ module chv_win_seq_sva (
 
   dead_stays :
   assert property (job_dead |=> job_dead || build_start);
+
+  // at most four packets wait behind a presented one
+  waiting_bounded :
+  assert property (held_count_reg <= 3'd3);
+
+  no_window_while_four_wait :
+  assert property (submit |-> !(held_count_reg == 3'd3 && packet_pending_reg));
 
   dead_at_decision :
   assert property (cmt_req |-> job_dead || !window_open);
