@@ -187,23 +187,27 @@ The build reads one ring word a cycle, round after round, each round starting
 on a new word: ``ceil(m / 64)`` reads a round for W rounds. A word of a round
 past ``build_real``, or of a slot whose ``slot_bad`` is set, is not read; its
 raw value is the previous register's word. The events word ``raw XOR prev``,
-cut to the round's m bits, enters a 128-bit packer at bit offset ``r m + 64
+cut to the round's m bits, enters a 192-bit packer at bit offset ``r m + 64
 w`` of the packet, and a beat leaves the packer whenever 64 bits are ready or
-the packet's last bit is in. The packer stalls the reads while
-``m_axis_synd`` is not ready, with a skid for the read in flight. A read
-takes one cycle, so the read pipeline is ring address, ring data, events and
-packer, and the packet ends at most four cycles after its last read.
+the packet's last bit is in. The packer takes a word while it holds at most
+128 bits, so the reads stall on its fill register alone and not on
+``m_axis_synd_tready`` within the cycle, and a skid keeps the read in flight.
+A read takes one cycle, so the read pipeline is ring address, ring data,
+events and packer, and the packet ends at most four cycles after its last
+read.
 
-When ``job_dead`` is high, the build stops reading and capturing and sends
-the remaining beats of the packet as zeros. ``build_ready`` stays low until
+When ``job_dead`` is high, the next beat of the packet is zero, and from the
+following cycle the build stops reading and capturing and sends the remaining
+beats as zeros. ``build_ready`` stays low until
 that packet has ended, so a held packet holds back the next window's packet
 but not its submit.
 
 The sequencer can form a window while the previous window's packet has not
 started behind a held one. That packet's job is dead by then, so the
-sequencer parks only its tag, up to four, and later starts it with
+sequencer parks only its tag, up to three, and later starts it with
 ``job_dead`` high. Packets leave in window order and none is dropped, not even
-by a stop. A fifth parked tag would hold back the next formation.
+by a stop. With three tags parked and the latest window's packet not started,
+four packets wait and no window is formed.
 
 A reference load is accepted while a dead packet of an earlier stream is
 still presented, because in reference mode the decoder takes that packet only
