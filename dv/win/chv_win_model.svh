@@ -33,14 +33,14 @@ class win_window;
 endclass
 
 // transaction-level model of chv_win_top, written from the interface specification.
-// For every cycle c in order: irq_clear() for an IRQ_STATUS write performed in c, begin_cycle(c),
-// then round_beat(), res_beat(), dec_write() (first cycle a write is offered), dec_response(),
-// synd_beat() and commit_beat() for the transfers of c, then tick(c), then host_write() for any other
-// register write performed in c, whose effect starts in c + 1. Expected m_axil writes, syndrome
-// packets and commit packets wait in writes, synd and commits; dec_write(), synd_beat() and
-// commit_beat() compare against them and return an error text or "". read() predicts a register and
-// the mask of its bits known at that time. Where the specification leaves a cycle open (the end of
-// the start check), the model takes it from what the ports show.
+// For every cycle c in order: irq_clear() for an IRQ_STATUS write performed in c, then round_beat(),
+// res_beat(), dec_write() (first cycle a write is offered), dec_response(), synd_beat() and
+// commit_beat() for the transfers of c, then tick(c), then host_write() for any other register write
+// performed in c, whose effect starts in c + 1. Expected m_axil writes, syndrome packets and commit
+// packets wait in writes, synd and commits; dec_write(), synd_beat() and commit_beat() compare
+// against them and return an error text or "". read() predicts a register and the mask of its bits
+// known at that time. Where the specification leaves a cycle open (the end of the start check), the
+// model takes it from what the ports show.
 class win_model;
   // settings and map
   int m, n, w, c, vars;
@@ -117,7 +117,6 @@ class win_model;
 
   // registers
   bit [7:0] irq_status;
-  bit [7:0] irq_pending;
   bit [7:0] irq_unknown;
   int irq_unsure_until;
   bit [31:0] cnt_rounds, cnt_bad, cnt_dropped, cnt_windows, cnt_failed, cnt_stale, cnt_timeouts;
@@ -171,7 +170,6 @@ class win_model;
     synd.delete();
     commits.delete();
     irq_status = 0;
-    irq_pending = 0;
     irq_unknown = 0;
     irq_unsure_until = -1;
     {cnt_rounds, cnt_bad, cnt_dropped, cnt_windows, cnt_failed, cnt_stale, cnt_timeouts} = 0;
@@ -200,9 +198,9 @@ class win_model;
         writes.size() > 0 || state == ST_CHECK;
   endfunction
 
-  // a bit is set in the cycle after its event, where begin_cycle() moves it into irq_status
   function void raise(int bit_index, int cycle, int unsure = 0);
-    irq_pending[bit_index] = 1;
+    irq_status[bit_index] = 1;
+    irq_unknown[bit_index] = 0;
     if (unsure > 0 && cycle + unsure > irq_unsure_until) irq_unsure_until = cycle + unsure;
   endfunction
 
@@ -282,18 +280,12 @@ class win_model;
     return text;
   endfunction
 
-  // an IRQ_STATUS clear performed in cycle, ahead of begin_cycle(), so that a bit set in the same
-  // cycle stays set
+  // an IRQ_STATUS clear performed in cycle, ahead of that cycle's events, so that a bit set in the
+  // same cycle stays set
   function void irq_clear(int cycle, bit [7:0] data);
     bit [7:0] racing = unsure(cycle) ? data : 8'd0;
     irq_status &= ~data;
-    irq_unknown = (irq_unknown | racing) & ~irq_pending;
-  endfunction
-
-  function void begin_cycle(int cycle);
-    irq_status |= irq_pending;
-    irq_unknown &= ~irq_pending;
-    irq_pending = 0;
+    irq_unknown |= racing;
   endfunction
 
   // predicted read data and the mask of its bits that are known now
@@ -336,7 +328,7 @@ class win_model;
       end
       REG_IRQ_STATUS: begin
         data = irq_status;
-        known = {24'hffffff, ~(irq_unknown | irq_pending)};
+        known = {24'hffffff, ~irq_unknown};
         if (unsure(cycle)) known = 32'hffff_ff00;
       end
       REG_IRQ_ENABLE: data = irq_enable;
@@ -550,6 +542,8 @@ class win_model;
     bit [M_ROUND_MAX-1:0] prev;
     int bits;
     if (state != ST_RUN || phase != PH_WAIT || !ref_loaded) return;
+    // four packets of dead jobs waiting behind a presented one hold back the forming
+    if (synd.size() >= 5) return;
     if (!(rounds_in >= t0 + w || last_seen)) return;
     if (last_seen && t0 >= length) return;
     win = new();
@@ -743,7 +737,10 @@ class win_model;
       text = $sformatf("syndrome beat %0d of window %0d presented in cycle %0d: %h, expected %h%s", index,
                        want.window, presented, data, real_ok ? real_data : 64'd0,
                        want.dead >= 0 ? $sformatf(" (job dead in cycle %0d)", want.dead) : "");
-    if (last) void'(synd.pop_front());
+    if (last) begin
+      void'(synd.pop_front());
+      try_form(cycle);
+    end
     return text;
   endfunction
 

@@ -536,7 +536,6 @@ class win_model_check;
 
   function void step(int count = 1);
     repeat (count) begin
-      model.begin_cycle(cycle);
       model.tick(cycle);
       cycle++;
     end
@@ -658,7 +657,6 @@ class win_model_check;
     expect_commit('{64'h0000_0000_0501_cf03, 64'h0000_0002_0000_0000, 64'h0});
     model.read(cycle, REG_CNT_STALE, data, resp, known);
     if (data != 1) win_log::error($sformatf("model self-test: CNT_STALE %0d", data));
-    step();
     if (model.irq_status != 8'b1011_0111) win_log::error($sformatf("model self-test: IRQ_STATUS %b", model.irq_status));
     if (model.writes.size() + model.synd.size() + model.commits.size() != 0)
       win_log::error("model self-test: expectations left over");
