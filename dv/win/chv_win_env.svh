@@ -88,6 +88,7 @@ class win_scoreboard;
   int header_cycle = -100;
   int offsets_seen[3];
   int stop_phases[9];
+  int final_short[4];
   bit cov_ref;
 
   covergroup window_cg;
@@ -396,6 +397,7 @@ class win_scoreboard;
     cov_count = beats[1][39:32];
     cov_short = (cov_count < model.c) + 2 * (cov_count < model.w);
     window_cg.sample();
+    if (cov_final && !cov_stop) final_short[cov_short]++;
     if (bound_win != null && head.window == bound_win.number) finish_bound(cycle);
   endfunction
 

@@ -271,11 +271,14 @@ class win_tests;
   task automatic final_window();
     for (int k = 0; k < 6; k++) begin
       win_stream s = make(1);
-      if (!s.randomize() with { bad_pct == 0; w inside {[3:W_MAX]}; c inside {[2:w]}; m <= 100; n <= 64;
-                                 rounds inside {[1:40]}; w * (n + m) + m + pad <= VARS_MAX; })
+      if (!s.randomize() with { bad_pct == 0; w inside {[3:W_MAX]}; c inside {[2:w]}; k % 2 == 0 -> c == w;
+                                 m <= 100; n <= 64; rounds inside {[1:40]}; w * (n + m) + m + pad <= VARS_MAX; })
         win_log::error("stream randomize failed");
       run(s, 1);
     end
+    win_log::info($sformatf("final windows: %0d with C' at least C and W, %0d below C only, %0d below W only, %0d below both",
+                            env.sb.final_short[0], env.sb.final_short[1], env.sb.final_short[2], env.sb.final_short[3]));
+    if (env.sb.final_short[3] == 0) win_log::error("no final window with fewer rounds than C and W");
     begin
       win_stream s = make(1);
       if (!s.randomize() with { bad_pct == 0; rounds == 1; ref_mode == 1; m <= 64; n <= 64;

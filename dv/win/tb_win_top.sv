@@ -147,7 +147,7 @@ module tb_win_top;
       "model_selftest": ;
       "smoke": tests.smoke();
       "truth": tests.truth(6);
-      "random": tests.random_streams(8);
+      "random", "random_regress": tests.random_streams(8);
       "wm1": tests.wm1();
       "wm2": tests.wm2();
       "wm3": tests.wm3();
