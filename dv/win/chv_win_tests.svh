@@ -331,7 +331,12 @@ class win_tests;
           env.configure(s, 32'h100, 0, 0);
         end
         ERR_MAP_KIND: env.write_reg(MAP_BASE + 15'(4 * entry), 32'h3 | $urandom & 32'hfffffffc);
-        ERR_MAP_ROUND: env.write_reg(MAP_BASE + 15'(4 * entry), map_entry(1 + $urandom % 2, s.w + $urandom % (16 - s.w), 0));
+        ERR_MAP_ROUND: begin
+          // the round field has four bits, so with W = 16 the fault needs a smaller W
+          int w_now = s.w == 16 ? 15 : s.w;
+          if (s.w == 16) env.write_reg(REG_CFG_WINDOW, {19'd0, 5'(s.c > 15 ? 15 : s.c), 3'd0, 5'd15});
+          env.write_reg(MAP_BASE + 15'(4 * entry), map_entry(1 + $urandom % 2, w_now + $urandom % (16 - w_now), 0));
+        end
         default: env.write_reg(MAP_BASE + 15'(4 * entry), $urandom % 2 ?
                                map_entry(KIND_DATA, 0, win_knobs::pick(s.n, 4095)) :
                                map_entry(KIND_MEAS, 0, win_knobs::pick(s.m, 4095)));
@@ -370,7 +375,7 @@ class win_tests;
   task automatic stop_phases();
     for (int point = 0; point < 7; point++) begin
       win_stream s = make(1);
-      if (!s.randomize() with { bad_pct == 0; m <= 100; n <= 64; rounds inside {[20:40]}; w <= 4;
+      if (!s.randomize() with { bad_pct == 0; m <= 100; n <= 64; rounds inside {[20:40]}; w inside {[2:4]};
                                  w * (n + m) + m + pad <= VARS_MAX; })
         win_log::error("stream randomize failed");
       env.responder.default_mode = point == 2 || point == 6 ? MODE_NONE : MODE_TRUE;
@@ -379,8 +384,10 @@ class win_tests;
       env.knobs.res_gap_pct = point == 3 ? 85 : 10;
       env.configure(s, 32'h300, point == 2 || point == 6 ? 1 : 0);
       env.start_stream();
-      env.queue_rounds(s);
-      stop_at(point);
+      // too few rounds for a window, so the stop finds the stream waiting for rounds
+      if (point == 0) env.queue_rounds(s, 0, s.w - 2 + s.ref_mode, -1, 0);
+      else env.queue_rounds(s);
+      stop_at(point, s.w - 1 + s.ref_mode);
       env.wait_end();
       env.check_registers();
       env.responder.default_mode = MODE_TRUE;
@@ -398,13 +405,13 @@ class win_tests;
 
   // 0 waiting for rounds, 1 submit in flight, 2 job outstanding, 3 result being taken,
   // 4 commit being sent, 5 a result waiting to be sent, 6 a timeout's abort in flight
-  task automatic stop_at(int point);
+  task automatic stop_at(int point, int s_rounds = 0);
     win_model model = env.sb.model;
     for (int k = 0; k < 400000; k++) begin
       bit hit;
       @(posedge ctl.clk);
       case (point)
-        0: hit = model.phase == model.PH_WAIT && model.rounds_in > 0;
+        0: hit = model.phase == model.PH_WAIT && model.rounds_in == s_rounds;
         1: hit = model.phase == model.PH_SUBMIT && env.sb.dec_open;
         2: hit = model.phase == model.PH_JOB;
         3: hit = model.phase == model.PH_RESULT;
