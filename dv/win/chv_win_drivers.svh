@@ -256,6 +256,47 @@ class win_axil_master;
     lock.put();
   endtask
 
+  // a write and a read offered in the same cycle, so that both wait together
+  task automatic write_and_read(bit [14:0] write_addr, bit [31:0] write_data, bit [14:0] read_addr,
+                                output bit [31:0] data);
+    int epoch;
+    lock.get();
+    epoch = ctl.resets;
+    vif.awaddr <= write_addr;
+    vif.wdata <= write_data;
+    vif.wstrb <= 4'hf;
+    vif.araddr <= read_addr;
+    vif.awvalid <= 1;
+    vif.wvalid <= 1;
+    vif.arvalid <= 1;
+    vif.bready <= 1;
+    vif.rready <= 1;
+    fork
+      begin
+        do @(posedge vif.clk); while (!(vif.awvalid && vif.awready) && ctl.resets == epoch);
+        vif.awvalid <= 0;
+      end
+      begin
+        do @(posedge vif.clk); while (!(vif.wvalid && vif.wready) && ctl.resets == epoch);
+        vif.wvalid <= 0;
+      end
+      begin
+        do @(posedge vif.clk); while (!(vif.arvalid && vif.arready) && ctl.resets == epoch);
+        vif.arvalid <= 0;
+      end
+      begin
+        do @(posedge vif.clk); while (!(vif.bvalid && vif.bready) && ctl.resets == epoch);
+        vif.bready <= 0;
+      end
+      begin
+        do @(posedge vif.clk); while (!(vif.rvalid && vif.rready) && ctl.resets == epoch);
+        data = vif.rdata;
+        vif.rready <= 0;
+      end
+    join
+    lock.put();
+  endtask
+
   task automatic read(bit [14:0] addr, output bit [31:0] data, output bit [1:0] resp, input int delay = -1);
     int epoch;
     lock.get();

@@ -41,6 +41,10 @@ class win_scoreboard;
   bit [14:0] aw_addr;
   bit [31:0] w_data;
   bit [14:0] ar_addr;
+  bit [14:0] read_addr;
+  bit [31:0] read_data;
+  bit [31:0] read_known;
+  bit [1:0] read_resp;
   bit [14:0] last_write_addr;
   bit [31:0] last_write_data;
   int reads_checked;
@@ -250,6 +254,14 @@ class win_scoreboard;
                        model.irq_status, model.irq_enable));
     end
 
+    // a read is performed in the cycle before its response is first valid, and sees the registers
+    // of that cycle, so a write waiting beside it is not seen
+    if (s.ar_v && s.ar_r) ar_addr = s.ar_addr;
+    if (next.rst_n && next.r_v && !(s.r_v && !s.r_r)) begin
+      read_addr = ar_addr;
+      model.read(cycle, ar_addr, read_data, read_resp, read_known);
+    end
+
     // host write performed in this cycle
     if (s.aw_v && s.aw_r) aw_addr = s.aw_addr;
     if (s.w_v && s.w_r) w_data = s.w_data;
@@ -342,8 +354,7 @@ class win_scoreboard;
       fail(model.host_write(cycle + 1, aw_addr, w_data, resp));
       writes_checked++;
     end
-    if (s.r_v && s.r_r) check_read(cycle, ar_addr, s.r_data, s.r_resp);
-    if (s.ar_v && s.ar_r) ar_addr = s.ar_addr;
+    if (s.r_v && s.r_r) check_read(cycle, read_addr, s.r_data, s.r_resp);
     if (bound_win == null && model.cur != null) start_bound(model.cur);
     irq_want = irq_next;
     irq_next = model.irq_expected(cycle + 1);
@@ -374,9 +385,9 @@ class win_scoreboard;
   endfunction
 
   function void check_read(int cycle, bit [14:0] addr, bit [31:0] data, bit [1:0] resp);
-    bit [31:0] want, known;
-    bit [1:0] want_resp;
-    model.read(cycle, addr, want, want_resp, known);
+    bit [31:0] want = read_data;
+    bit [31:0] known = read_known;
+    bit [1:0] want_resp = read_resp;
     reads_checked++;
     if (resp != want_resp) fail($sformatf("s_axil read %h: response %0d, expected %0d", addr, resp, want_resp));
     else if (((data ^ want) & known) != 0)
@@ -533,9 +544,16 @@ class win_env;
 
   // start, then wait for the check to end
   task automatic start_stream(bit wait_check = 1);
-    write_reg(REG_START, $urandom);
+    bit [31:0] status;
+    write_reg(REG_START, $urandom, 0);
     responder.new_stream(stream);
-    if (wait_check) wait_cycles((VARS_MAX + 1) / 2 + 12);
+    if (!wait_check) return;
+    // the check takes at most ceil(N / 2) + 8 cycles
+    wait_cycles((stream.vars + 1) / 2 + 8);
+    read_reg(REG_STATUS, status, 0);
+    if (status[1:0] == ST_CHECK)
+      win_log::error($sformatf("start check still running %0d cycles after the start", (stream.vars + 1) / 2 + 8));
+    wait_cycles(4);
   endtask
 
   function void queue_rounds(win_stream s, int first = 0, int last = -1, int gap = -1, bit flag_last = 1);

@@ -497,6 +497,16 @@ class win_tests;
       if (offsets[k] < MAP_BASE && !(offsets[k] >= REG_START && offsets[k] <= REG_CNT_CLEAR && offsets[k] != REG_START_ERROR))
         env.write_reg(offsets[k], $urandom);
     end
+    // a read and a write waiting together: the read is performed first and sees the old value
+    for (int k = 0; k < 4; k++) begin
+      bit [31:0] old_value, seen;
+      bit [31:0] data = $urandom;
+      env.read_reg(REG_IRQ_ENABLE, old_value);
+      env.axil.write_and_read(REG_IRQ_ENABLE, data, REG_IRQ_ENABLE, seen);
+      if (seen != old_value)
+        win_log::error($sformatf("IRQ_ENABLE read beside a write: %h, expected the old value %h", seen, old_value));
+      env.axil.write_and_read(REG_CFG_VARS, data, REG_CFG_VARS, seen);
+    end
     env.write_reg(REG_ID, 0);
     env.write_reg(REG_STATUS, $urandom);
     env.write_reg(REG_CNT_ROUNDS, $urandom);
