@@ -6,6 +6,7 @@ class win_knobs;
   int commit_ready_pct = 80;
   int dec_ready_pct = 70;
   int dec_b_delay = 3;
+  int dec_b_min = 0;
   int res_delay = 30;
   int res_gap_pct = 10;
   bit commit_hold;
@@ -695,7 +696,7 @@ class win_responder;
           abort(data[7:0]);
           resp = $urandom % 8 == 0 ? 2'b10 : 2'b00;
         end else resp = 2'b10;
-        repeat (win_knobs::pick(0, knobs.dec_b_delay)) @(posedge ctl.clk);
+        repeat (win_knobs::pick(knobs.dec_b_min, knobs.dec_b_delay)) @(posedge ctl.clk);
         if (ctl.resets == epoch) begin
           dec.bresp <= resp;
           dec.bvalid <= 1;

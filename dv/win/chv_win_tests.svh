@@ -466,6 +466,41 @@ class win_tests;
                             env.sb.offsets_seen[0], env.sb.offsets_seen[1], env.sb.offsets_seen[2]));
   endtask
 
+  // a rejected job's result that comes before its submit's response is stale, so the job stays
+  // outstanding: the first time until its timeout, the second time until a stop, whose abort then
+  // waits the full time for a result
+  task automatic early_result();
+    for (int k = 0; k < 2; k++) begin
+      win_stream s = make(1);
+      win_model model = env.sb.model;
+      int stale = model.stale_seen;
+      int timeouts = model.causes[CAUSE_TIMEOUT];
+      if (!s.randomize() with { bad_pct == 0; m <= 64; n <= 64; rounds inside {[20:40]}; w inside {[2:4]};
+                                 w * (n + m) + m + pad <= VARS_MAX; })
+        win_log::error("stream randomize failed");
+      env.knobs.res_delay = 0;
+      env.knobs.dec_b_min = 10;
+      env.knobs.dec_b_delay = 12;
+      env.responder.modes = '{MODE_REJECTED};
+      env.configure(s, 32'h500, 1);
+      env.start_stream();
+      env.queue_rounds(s);
+      for (int guard = 0; guard < 200000 && model.phase != model.PH_JOB; guard++) @(posedge ctl.clk);
+      env.knobs.dec_b_min = 0;
+      env.knobs.dec_b_delay = 3;
+      env.knobs.res_delay = 30;
+      if (model.stale_seen == stale) win_log::error("the result did not come before the submit's response");
+      if (k == 1) begin
+        env.wait_cycles(50);
+        env.write_reg(REG_STOP, 1, 0);
+      end
+      env.wait_end();
+      env.check_registers();
+      if (k == 0 && model.causes[CAUSE_TIMEOUT] == timeouts) win_log::error("the window did not time out");
+    end
+    run(make(1), 1);
+  endtask
+
   // settings and map writes while running are refused
   task automatic writes_running();
     win_stream s = make(1);

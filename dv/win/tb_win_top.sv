@@ -163,6 +163,7 @@ module tb_win_top;
       "writes_running": tests.writes_running();
       "resets": tests.resets();
       "registers": tests.registers();
+      "early_result": tests.early_result();
       default: win_log::error($sformatf("unknown test %s", name));
     endcase
     finish_test(name);
@@ -174,6 +175,9 @@ module tb_win_top;
     else begin
       env.responder.drain_all = 1;
       env.wait_end(200000);
+      // packets of dead jobs left presented are taken now
+      for (int k = 0; k < 20000 && model.synd.size() > 0; k++) @(posedge clk);
+      repeat (4) @(posedge clk);
     end
     if (model.writes.size() != 0 || model.synd.size() != 0 || model.commits.size() != 0 || model.round_open ||
         model.res_open)
