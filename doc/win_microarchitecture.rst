@@ -291,6 +291,10 @@ Signal                From, to             Meaning
 ``frame_word``        commit, regs         combinational, 32 bits
 ====================  ===================  ====================================
 
+The registers set the interrupt bits in the ``cmt_done`` cycle but count the
+packet in ``CNT_WINDOWS``, ``CNT_FAILED`` and ``CNT_TIMEOUTS`` one cycle later,
+because ``cmt_done`` follows ``m_axis_commit_tready`` late in its cycle.
+
 In the ``cmt_req`` cycle a corrected window's update is XORed into the frame
 and the boundary is copied into the reference. The packet then sends the two
 header beats and the update beats (zeros for a failed window) from the update
