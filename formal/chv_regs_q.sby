@@ -21,10 +21,11 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -D CHV_SMALL -I . chv_defs.vh chv_regs_q.v chv_regs_q_formal.sv --top chv_regs_q_formal
+read_slang -D CHV_SMALL -I . chv_defs.vh chv_axil_slave.v chv_regs_q.v chv_regs_q_formal.sv --top chv_regs_q_formal
 prep -top chv_regs_q_formal
 
 [files]
 rtl/chv_defs.vh
+rtl/chv_axil_slave.v
 rtl/chv_regs_q.v
 formal/chv_regs_q_formal.sv

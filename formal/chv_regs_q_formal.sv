@@ -300,7 +300,7 @@ module chv_regs_q_formal (
   assign pop = job_start & jobq_valid;
   assign watch_push = jobq_push & watch_pick & (watch_state == WATCH_IDLE);
   assign watch_pop = pop & (watch_state == WATCH_QUEUED) & (watch_ahead == 3'd0);
-  assign abort_names_watch = dut.wr_abort & (dut.wdata_reg[`CHV_TAG_W-1:0] == watch_tag);
+  assign abort_names_watch = dut.wr_abort & (dut.u_axil.wdata_reg[`CHV_TAG_W-1:0] == watch_tag);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

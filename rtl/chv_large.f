@@ -3,6 +3,7 @@ rtl/chv_ram_1p.v
 rtl/chv_ram_2p.v
 rtl/chv_osc_merge.v
 rtl/chv_osc.v
+rtl/chv_axil_slave.v
 rtl/chv_regs_q.v
 rtl/chv_code_check.v
 rtl/chv_code.v

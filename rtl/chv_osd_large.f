@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/chv_ram_1p.v
+rtl/chv_axil_slave.v
 rtl/chv_osd_regs.v
 rtl/chv_osd_table_pass.v
 rtl/chv_osd_table.v

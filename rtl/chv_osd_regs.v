@@ -59,14 +59,6 @@ module chv_osd_regs (
   localparam WDATA_W = 21;
   localparam REG_INDEX_W = `CHV_OSD_AXIL_ADDR_W - 2;
 
-  localparam [1:0] RESP_OKAY = 2'b00;
-  localparam [1:0] RESP_SLVERR = 2'b10;
-
-  localparam [1:0] AXIL_IDLE = 2'd0;
-  localparam [1:0] AXIL_READ = 2'd1;
-  localparam [1:0] AXIL_WRITE = 2'd2;
-  localparam [1:0] AXIL_RESP = 2'd3;
-
   localparam [15:0] N_MAX = `CHV_OSD_N_MAX;
   localparam [15:0] M_MAX = `CHV_OSD_M_MAX;
   localparam [15:0] E_MAX = `CHV_OSD_E_MAX;
@@ -75,21 +67,6 @@ module chv_osd_regs (
   localparam [15:0] C_MAX = `CHV_OSD_C_MAX;
   localparam [15:0] R_MAX = `CHV_OSD_R_MAX;
   localparam [31:0] SETTINGS_RESET = `CHV_OSD_SETTINGS_RESET;
-
-  // s_axil state
-  reg                          live_reg;
-  reg  [                  1:0] axil_state_reg;
-  reg                          ar_have_reg;
-  reg                          aw_have_reg;
-  reg                          w_have_reg;
-  reg  [      REG_INDEX_W-1:0] raddr_reg;
-  reg  [      REG_INDEX_W-1:0] waddr_reg;
-  reg  [          WDATA_W-1:0] wdata_reg;
-  reg                          bvalid_reg;
-  reg  [                  1:0] bresp_reg;
-  reg                          rvalid_reg;
-  reg  [                 31:0] rdata_reg;
-  reg  [                  1:0] rresp_reg;
 
   // register file
   reg  [ `CHV_OSD_FIELD_W-1:0] table_n_reg;
@@ -109,31 +86,49 @@ module chv_osd_regs (
   reg  [            CNT_W-1:0] cnt_drained_reg;
   reg  [            CNT_W-1:0] cnt_failed_reg;
 
-  // handshakes
-  wire                         aw_fire;
-  wire                         w_fire;
-  wire                         ar_fire;
+  // s_axil front end, with the read or write a cycle after its grant
+  wire                         unused_read_do;
+  wire [      REG_INDEX_W-1:0] raddr;
+  reg  [                 31:0] read_value;
+  wire                         read_error;
   wire                         write_do;
+  wire [      REG_INDEX_W-1:0] waddr;
+  wire [          WDATA_W-1:0] wdata;
+  wire                         write_error;
 
-  assign s_axil_arready = live_reg & ~ar_have_reg;
-  assign s_axil_awready = live_reg & ~aw_have_reg;
-  assign s_axil_wready = live_reg & ~w_have_reg;
-  assign s_axil_bvalid = bvalid_reg;
-  assign s_axil_bresp = bresp_reg;
-  assign s_axil_rvalid = rvalid_reg;
-  assign s_axil_rdata = rdata_reg;
-  assign s_axil_rresp = rresp_reg;
-
-  assign aw_fire = s_axil_awvalid & s_axil_awready;
-  assign w_fire = s_axil_wvalid & s_axil_wready;
-  assign ar_fire = s_axil_arvalid & s_axil_arready;
-
-  assign write_do = (axil_state_reg == AXIL_WRITE);
-
-  // strobes and byte offsets
-  wire unused_bits;
-
-  assign unused_bits = ^{s_axil_wstrb, s_axil_wdata[31:WDATA_W], s_axil_awaddr[1:0], s_axil_araddr[1:0]};
+  chv_axil_slave #(
+      .ADDR_W     (`CHV_OSD_AXIL_ADDR_W),
+      .WDATA_W    (WDATA_W),
+      .GRANT_STAGE(1)
+  ) u_axil (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .rd_en         (unused_read_do),
+      .rd_index      (raddr),
+      .rd_data       (read_value),
+      .rd_error      (read_error),
+      .wr_en         (write_do),
+      .wr_index      (waddr),
+      .wr_data       (wdata),
+      .wr_error      (write_error)
+  );
 
   // address decode
   function automatic is_reg;
@@ -154,6 +149,9 @@ module chv_osd_regs (
     end
   endfunction
 
+  assign read_error  = ~is_mapped(raddr);
+  assign write_error = ~is_mapped(waddr);
+
   // write strobes
   wire wr_table_n;
   wire wr_table_m;
@@ -164,18 +162,18 @@ module chv_osd_regs (
   wire wr_irq_enable;
   wire wr_cnt_clear;
 
-  assign wr_table_n = write_do & is_reg(waddr_reg, `CHV_OSD_REG_TABLE_N);
-  assign wr_table_m = write_do & is_reg(waddr_reg, `CHV_OSD_REG_TABLE_M);
-  assign wr_table_e = write_do & is_reg(waddr_reg, `CHV_OSD_REG_TABLE_E);
-  assign wr_control = write_do & is_reg(waddr_reg, `CHV_OSD_REG_CONTROL);
-  assign wr_settings = write_do & is_reg(waddr_reg, `CHV_OSD_REG_SETTINGS);
-  assign wr_irq_status = write_do & is_reg(waddr_reg, `CHV_OSD_REG_IRQ_STATUS);
-  assign wr_irq_enable = write_do & is_reg(waddr_reg, `CHV_OSD_REG_IRQ_ENABLE);
-  assign wr_cnt_clear = write_do & is_reg(waddr_reg, `CHV_OSD_REG_CNT_CLEAR);
+  assign wr_table_n = write_do & is_reg(waddr, `CHV_OSD_REG_TABLE_N);
+  assign wr_table_m = write_do & is_reg(waddr, `CHV_OSD_REG_TABLE_M);
+  assign wr_table_e = write_do & is_reg(waddr, `CHV_OSD_REG_TABLE_E);
+  assign wr_control = write_do & is_reg(waddr, `CHV_OSD_REG_CONTROL);
+  assign wr_settings = write_do & is_reg(waddr, `CHV_OSD_REG_SETTINGS);
+  assign wr_irq_status = write_do & is_reg(waddr, `CHV_OSD_REG_IRQ_STATUS);
+  assign wr_irq_enable = write_do & is_reg(waddr, `CHV_OSD_REG_IRQ_ENABLE);
+  assign wr_cnt_clear = write_do & is_reg(waddr, `CHV_OSD_REG_CNT_CLEAR);
 
   // request pulses
-  assign commit_req = wr_control & wdata_reg[`CHV_OSD_CONTROL_COMMIT];
-  assign abort_req = wr_control & wdata_reg[`CHV_OSD_CONTROL_ABORT];
+  assign commit_req = wr_control & wdata[`CHV_OSD_CONTROL_COMMIT];
+  assign abort_req = wr_control & wdata[`CHV_OSD_CONTROL_ABORT];
 
   assign table_n = table_n_reg;
   assign table_m = table_m_reg;
@@ -197,12 +195,11 @@ module chv_osd_regs (
   assign irq = irq_reg;
 
   // read data
-  reg [31:0] read_value;
 
   always @* begin
     read_value = 32'd0;
     case ({
-      raddr_reg, 2'b00
+      raddr, 2'b00
     })
       `CHV_OSD_REG_ID: read_value = `CHV_OSD_ID_VALUE;
       `CHV_OSD_REG_VERSION: read_value = `CHV_OSD_VERSION_VALUE;
@@ -242,80 +239,6 @@ module chv_osd_regs (
     endcase
   end
 
-  // s_axil channels, a waiting read goes first
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      live_reg <= 1'b0;
-      axil_state_reg <= AXIL_IDLE;
-      ar_have_reg <= 1'b0;
-      aw_have_reg <= 1'b0;
-      w_have_reg <= 1'b0;
-      bvalid_reg <= 1'b0;
-      bresp_reg <= RESP_OKAY;
-      rvalid_reg <= 1'b0;
-      rdata_reg <= 32'd0;
-      rresp_reg <= RESP_OKAY;
-    end else begin
-      live_reg <= 1'b1;
-
-      if (ar_fire) begin
-        ar_have_reg <= 1'b1;
-      end
-      if (aw_fire) begin
-        aw_have_reg <= 1'b1;
-      end
-      if (w_fire) begin
-        w_have_reg <= 1'b1;
-      end
-
-      case (axil_state_reg)
-        AXIL_IDLE: begin
-          if (ar_have_reg) begin
-            axil_state_reg <= AXIL_READ;
-          end else if (aw_have_reg && w_have_reg) begin
-            axil_state_reg <= AXIL_WRITE;
-          end
-        end
-        AXIL_READ: begin
-          ar_have_reg <= 1'b0;
-          rvalid_reg <= 1'b1;
-          rdata_reg <= is_mapped(raddr_reg) ? read_value : 32'd0;
-          rresp_reg <= is_mapped(raddr_reg) ? RESP_OKAY : RESP_SLVERR;
-          axil_state_reg <= AXIL_RESP;
-        end
-        AXIL_WRITE: begin
-          aw_have_reg <= 1'b0;
-          w_have_reg <= 1'b0;
-          bvalid_reg <= 1'b1;
-          bresp_reg <= is_mapped(waddr_reg) ? RESP_OKAY : RESP_SLVERR;
-          axil_state_reg <= AXIL_RESP;
-        end
-        default: begin
-          if (bvalid_reg && s_axil_bready) begin
-            bvalid_reg <= 1'b0;
-            axil_state_reg <= AXIL_IDLE;
-          end
-          if (rvalid_reg && s_axil_rready) begin
-            rvalid_reg <= 1'b0;
-            axil_state_reg <= AXIL_IDLE;
-          end
-        end
-      endcase
-    end
-  end
-
-  always @(posedge clk) begin
-    if (ar_fire) begin
-      raddr_reg <= s_axil_araddr[`CHV_OSD_AXIL_ADDR_W-1:2];
-    end
-    if (aw_fire) begin
-      waddr_reg <= s_axil_awaddr[`CHV_OSD_AXIL_ADDR_W-1:2];
-    end
-    if (w_fire) begin
-      wdata_reg <= s_axil_wdata[WDATA_W-1:0];
-    end
-  end
-
   // register file
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -329,21 +252,21 @@ module chv_osd_regs (
       abort_took_reg <= 1'b0;
     end else begin
       if (wr_table_n) begin
-        table_n_reg <= wdata_reg[`CHV_OSD_FIELD_W-1:0];
+        table_n_reg <= wdata[`CHV_OSD_FIELD_W-1:0];
       end
       if (wr_table_m) begin
-        table_m_reg <= wdata_reg[`CHV_OSD_FIELD_W-1:0];
+        table_m_reg <= wdata[`CHV_OSD_FIELD_W-1:0];
       end
       if (wr_table_e) begin
-        table_e_reg <= wdata_reg[`CHV_OSD_FIELD_W-1:0];
+        table_e_reg <= wdata[`CHV_OSD_FIELD_W-1:0];
       end
       if (wr_settings) begin
-        threshold_reg <= wdata_reg[`CHV_OSD_SETTINGS_THRESH_LSB+:`CHV_OSD_THRESH_W];
-        col_limit_reg <= wdata_reg[`CHV_OSD_SETTINGS_LIMIT_LSB+:`CHV_OSD_LIMIT_W];
-        lambda_reg <= wdata_reg[`CHV_OSD_SETTINGS_LAMBDA_LSB+:`CHV_OSD_LAMBDA_W];
+        threshold_reg <= wdata[`CHV_OSD_SETTINGS_THRESH_LSB+:`CHV_OSD_THRESH_W];
+        col_limit_reg <= wdata[`CHV_OSD_SETTINGS_LIMIT_LSB+:`CHV_OSD_LIMIT_W];
+        lambda_reg <= wdata[`CHV_OSD_SETTINGS_LAMBDA_LSB+:`CHV_OSD_LAMBDA_W];
       end
       if (wr_irq_enable) begin
-        irq_enable_reg <= wdata_reg[`CHV_OSD_IRQ_W-1:0];
+        irq_enable_reg <= wdata[`CHV_OSD_IRQ_W-1:0];
       end
       if (abort_req) begin
         abort_took_reg <= abort_taken;
@@ -358,7 +281,7 @@ module chv_osd_regs (
       irq_reg <= 1'b0;
     end else begin
       irq_status_reg <= (irq_status_reg & ~({`CHV_OSD_IRQ_W{wr_irq_status}} &
-          wdata_reg[`CHV_OSD_IRQ_W-1:0])) | irq_set;
+          wdata[`CHV_OSD_IRQ_W-1:0])) | irq_set;
       irq_reg <= |(irq_status_reg & irq_enable_reg);
     end
   end

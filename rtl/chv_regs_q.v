@@ -99,28 +99,12 @@ module chv_regs_q #(
   localparam COMPL_W = `CHV_ERR_W + `CHV_STATUS_W + `CHV_TAG_W;
   localparam CNT_W = 32;
 
-  localparam [1:0] RESP_OKAY = 2'b00;
-  localparam [1:0] RESP_SLVERR = 2'b10;
-
   localparam [`CHV_ITER_W-1:0] JOB_ITER_RESET = 8'd20;
   localparam [3:0] JOB_WINDOW_RESET = 4'd8;
 
   // register fields
   localparam REG_INDEX_W = `CHV_AXIL_ADDR_W - 2;
-
-  // s_axil state
-  reg                       live_reg;
-  reg                       ar_have_reg;
-  reg  [   REG_INDEX_W-1:0] raddr_reg;
-  reg                       aw_have_reg;
-  reg                       w_have_reg;
-  reg  [   REG_INDEX_W-1:0] waddr_reg;
-  reg  [              23:0] wdata_reg;
-  reg                       bvalid_reg;
-  reg  [               1:0] bresp_reg;
-  reg                       rvalid_reg;
-  reg  [              31:0] rdata_reg;
-  reg  [               1:0] rresp_reg;
+  localparam WDATA_W = 24;
 
   // register file
   reg  [              12:0] code_n_reg;
@@ -176,38 +160,48 @@ module chv_regs_q #(
   reg                       abort_defer_reg;
   reg  [    `CHV_TAG_W-1:0] abort_tag_reg;
 
-  // handshakes
-  // Each ready comes from its own holding flag alone, so that no valid of the
-  // port reaches a ready combinationally.
-  wire                      response_busy;
-  wire                      aw_fire;
-  wire                      w_fire;
-  wire                      ar_fire;
+  // s_axil front end
   wire                      read_do;
+  wire [   REG_INDEX_W-1:0] raddr;
+  reg  [              31:0] read_value;
+  wire                      read_error;
   wire                      write_do;
+  wire [   REG_INDEX_W-1:0] waddr;
+  wire [       WDATA_W-1:0] wdata;
+  wire                      write_error;
 
-  assign response_busy = bvalid_reg | rvalid_reg;
-  assign s_axil_arready = live_reg & ~ar_have_reg;
-  assign s_axil_awready = live_reg & ~aw_have_reg;
-  assign s_axil_wready = live_reg & ~w_have_reg;
-  assign s_axil_bvalid = bvalid_reg;
-  assign s_axil_bresp = bresp_reg;
-  assign s_axil_rvalid = rvalid_reg;
-  assign s_axil_rdata = rdata_reg;
-  assign s_axil_rresp = rresp_reg;
-
-  assign aw_fire = s_axil_awvalid & s_axil_awready;
-  assign w_fire = s_axil_wvalid & s_axil_wready;
-  assign ar_fire = s_axil_arvalid & s_axil_arready;
-
-  // one transaction at a time, reads first
-  assign read_do = ar_have_reg & ~response_busy;
-  assign write_do = aw_have_reg & w_have_reg & ~ar_have_reg & ~response_busy;
-
-  // strobes, high data bits and byte offsets
-  wire unused_bits;
-
-  assign unused_bits = ^{s_axil_wstrb, s_axil_wdata[31:24], s_axil_awaddr[1:0], s_axil_araddr[1:0]};
+  chv_axil_slave #(
+      .ADDR_W (`CHV_AXIL_ADDR_W),
+      .WDATA_W(WDATA_W)
+  ) u_axil (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .rd_en         (read_do),
+      .rd_index      (raddr),
+      .rd_data       (read_value),
+      .rd_error      (read_error),
+      .wr_en         (write_do),
+      .wr_index      (waddr),
+      .wr_data       (wdata),
+      .wr_error      (write_error)
+  );
 
   // address decode
   function automatic is_mapped;
@@ -226,6 +220,9 @@ module chv_regs_q #(
     end
   endfunction
 
+  assign read_error  = ~is_mapped(raddr);
+  assign write_error = ~is_mapped(waddr);
+
   // write strobes
   wire wr_code_n;
   wire wr_code_m;
@@ -242,20 +239,20 @@ module chv_regs_q #(
   wire wr_irq_enable;
   wire wr_cnt_clear;
 
-  assign wr_code_n = write_do & is_reg(waddr_reg, `CHV_REG_CODE_N);
-  assign wr_code_m = write_do & is_reg(waddr_reg, `CHV_REG_CODE_M);
-  assign wr_commit = write_do & is_reg(waddr_reg, `CHV_REG_CODE_COMMIT);
-  assign wr_job_iter = write_do & is_reg(waddr_reg, `CHV_REG_JOB_ITER);
-  assign wr_job_search = write_do & is_reg(waddr_reg, `CHV_REG_JOB_SEARCH);
-  assign wr_job_budget = write_do & is_reg(waddr_reg, `CHV_REG_JOB_BUDGET);
-  assign wr_job_misc = write_do & is_reg(waddr_reg, `CHV_REG_JOB_MISC);
-  assign wr_job_seed = write_do & is_reg(waddr_reg, `CHV_REG_JOB_SEED);
-  assign wr_submit = write_do & is_reg(waddr_reg, `CHV_REG_JOB_SUBMIT);
-  assign wr_abort = write_do & is_reg(waddr_reg, `CHV_REG_ABORT);
-  assign wr_synd_timeout = write_do & is_reg(waddr_reg, `CHV_REG_SYND_TIMEOUT);
-  assign wr_irq_status = write_do & is_reg(waddr_reg, `CHV_REG_IRQ_STATUS);
-  assign wr_irq_enable = write_do & is_reg(waddr_reg, `CHV_REG_IRQ_ENABLE);
-  assign wr_cnt_clear = write_do & is_reg(waddr_reg, `CHV_REG_CNT_CLEAR);
+  assign wr_code_n = write_do & is_reg(waddr, `CHV_REG_CODE_N);
+  assign wr_code_m = write_do & is_reg(waddr, `CHV_REG_CODE_M);
+  assign wr_commit = write_do & is_reg(waddr, `CHV_REG_CODE_COMMIT);
+  assign wr_job_iter = write_do & is_reg(waddr, `CHV_REG_JOB_ITER);
+  assign wr_job_search = write_do & is_reg(waddr, `CHV_REG_JOB_SEARCH);
+  assign wr_job_budget = write_do & is_reg(waddr, `CHV_REG_JOB_BUDGET);
+  assign wr_job_misc = write_do & is_reg(waddr, `CHV_REG_JOB_MISC);
+  assign wr_job_seed = write_do & is_reg(waddr, `CHV_REG_JOB_SEED);
+  assign wr_submit = write_do & is_reg(waddr, `CHV_REG_JOB_SUBMIT);
+  assign wr_abort = write_do & is_reg(waddr, `CHV_REG_ABORT);
+  assign wr_synd_timeout = write_do & is_reg(waddr, `CHV_REG_SYND_TIMEOUT);
+  assign wr_irq_status = write_do & is_reg(waddr, `CHV_REG_IRQ_STATUS);
+  assign wr_irq_enable = write_do & is_reg(waddr, `CHV_REG_IRQ_ENABLE);
+  assign wr_cnt_clear = write_do & is_reg(waddr, `CHV_REG_CNT_CLEAR);
 
   // commit request
   wire pass_running;
@@ -266,7 +263,7 @@ module chv_regs_q #(
   assign commit_req = wr_commit & ~commit_refused;
   assign commit_n = code_n_reg;
   assign commit_m = code_m_reg;
-  assign commit_w = wdata_reg[9:0];
+  assign commit_w = wdata[9:0];
 
   // submit checks
   wire                  queue_full;
@@ -289,7 +286,7 @@ module chv_regs_q #(
 
   assign jobq_push = wr_submit & ~queue_full;
   assign jobq_push_slot = queue_tail_reg;
-  assign jobq_push_tag = wdata_reg[`CHV_TAG_W-1:0];
+  assign jobq_push_tag = wdata[`CHV_TAG_W-1:0];
   assign jobq_push_wait = (submit_err == `CHV_ERR_NONE);
 
   assign jobs_active = ~queue_empty | run_active | wr_submit;
@@ -343,7 +340,7 @@ module chv_regs_q #(
   integer                   age;
 
   assign abort_now = (wr_abort & ~job_start) | abort_defer_reg;
-  assign abort_tag = abort_defer_reg ? abort_tag_reg : wdata_reg[`CHV_TAG_W-1:0];
+  assign abort_tag = abort_defer_reg ? abort_tag_reg : wdata[`CHV_TAG_W-1:0];
   assign abort_hits_run = run_decoding & (run_tag == abort_tag);
 
   always @* begin
@@ -374,7 +371,7 @@ module chv_regs_q #(
 
   assign compl_full  = (compl_count_reg == COMPL_DEPTH);
   assign compl_empty = (compl_count_reg == 0);
-  assign compl_pop   = read_do & is_reg(raddr_reg, `CHV_REG_COMPL) & ~compl_empty;
+  assign compl_pop   = read_do & is_reg(raddr, `CHV_REG_COMPL) & ~compl_empty;
   assign compl_lost  = result_done & compl_full & ~compl_pop;
   assign compl_push  = result_done & ~compl_lost;
   assign compl_head  = compl_record[compl_head_reg];
@@ -390,7 +387,6 @@ module chv_regs_q #(
   assign irq = |(irq_status_reg & irq_enable_reg);
 
   // read data
-  reg [31:0] read_value;
   wire [`CHV_ERR_W-1:0] status_err;
   wire code_failed;
 
@@ -401,7 +397,7 @@ module chv_regs_q #(
   always @* begin
     read_value = 32'd0;
     case ({
-      raddr_reg, 2'b00
+      raddr, 2'b00
     })
       `CHV_REG_ID: read_value = `CHV_ID_VALUE;
       `CHV_REG_BUILD0: read_value = {M_MAX[15:0], N_MAX[15:0]};
@@ -466,63 +462,6 @@ module chv_regs_q #(
     endcase
   end
 
-  // s_axil channels
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      live_reg <= 1'b0;
-      ar_have_reg <= 1'b0;
-      aw_have_reg <= 1'b0;
-      w_have_reg <= 1'b0;
-      bvalid_reg <= 1'b0;
-      bresp_reg <= RESP_OKAY;
-      rvalid_reg <= 1'b0;
-      rdata_reg <= 32'd0;
-      rresp_reg <= RESP_OKAY;
-    end else begin
-      live_reg <= 1'b1;
-
-      if (ar_fire) begin
-        ar_have_reg <= 1'b1;
-      end
-      if (aw_fire) begin
-        aw_have_reg <= 1'b1;
-      end
-      if (w_fire) begin
-        w_have_reg <= 1'b1;
-      end
-
-      if (write_do) begin
-        aw_have_reg <= 1'b0;
-        w_have_reg  <= 1'b0;
-        bvalid_reg  <= 1'b1;
-        bresp_reg   <= is_mapped(waddr_reg) ? RESP_OKAY : RESP_SLVERR;
-      end else if (bvalid_reg && s_axil_bready) begin
-        bvalid_reg <= 1'b0;
-      end
-
-      if (read_do) begin
-        ar_have_reg <= 1'b0;
-        rvalid_reg  <= 1'b1;
-        rdata_reg   <= read_value;
-        rresp_reg   <= is_mapped(raddr_reg) ? RESP_OKAY : RESP_SLVERR;
-      end else if (rvalid_reg && s_axil_rready) begin
-        rvalid_reg <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (ar_fire) begin
-      raddr_reg <= s_axil_araddr[`CHV_AXIL_ADDR_W-1:2];
-    end
-    if (aw_fire) begin
-      waddr_reg <= s_axil_awaddr[`CHV_AXIL_ADDR_W-1:2];
-    end
-    if (w_fire) begin
-      wdata_reg <= s_axil_wdata[23:0];
-    end
-  end
-
   // register file
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -541,35 +480,35 @@ module chv_regs_q #(
       irq_enable_reg <= {`CHV_IRQ_W{1'b0}};
     end else begin
       if (wr_code_n) begin
-        code_n_reg <= wdata_reg[12:0];
+        code_n_reg <= wdata[12:0];
       end
       if (wr_code_m) begin
-        code_m_reg <= wdata_reg[11:0];
+        code_m_reg <= wdata[11:0];
       end
       if (wr_job_iter) begin
-        max_iter_reg   <= wdata_reg[7:0];
-        trial_iter_reg <= wdata_reg[15:8];
+        max_iter_reg   <= wdata[7:0];
+        trial_iter_reg <= wdata[15:8];
       end
       if (wr_job_search) begin
-        depth_reg <= wdata_reg[2:0];
-        k_reg <= wdata_reg[12:8];
-        window_reg <= wdata_reg[19:16];
+        depth_reg <= wdata[2:0];
+        k_reg <= wdata[12:8];
+        window_reg <= wdata[19:16];
       end
       if (wr_job_budget) begin
-        budget_reg <= wdata_reg[15:0];
+        budget_reg <= wdata[15:0];
       end
       if (wr_job_misc) begin
-        norm_reg <= wdata_reg[1:0];
-        prior_buf_reg <= wdata_reg[8];
+        norm_reg <= wdata[1:0];
+        prior_buf_reg <= wdata[8];
       end
       if (wr_job_seed) begin
-        seed_reg <= wdata_reg[15:0];
+        seed_reg <= wdata[15:0];
       end
       if (wr_synd_timeout) begin
-        synd_timeout_reg <= wdata_reg[23:0];
+        synd_timeout_reg <= wdata[23:0];
       end
       if (wr_irq_enable) begin
-        irq_enable_reg <= wdata_reg[`CHV_IRQ_W-1:0];
+        irq_enable_reg <= wdata[`CHV_IRQ_W-1:0];
       end
     end
   end
@@ -598,7 +537,7 @@ module chv_regs_q #(
       irq_status_reg <= {`CHV_IRQ_W{1'b0}};
     end else begin
       irq_status_reg <= (irq_status_reg & ~({`CHV_IRQ_W{wr_irq_status}} &
-          wdata_reg[`CHV_IRQ_W-1:0])) | irq_set;
+          wdata[`CHV_IRQ_W-1:0])) | irq_set;
     end
   end
 
@@ -635,14 +574,14 @@ module chv_regs_q #(
 
       abort_defer_reg <= wr_abort & job_start;
       if (wr_abort) begin
-        abort_tag_reg <= wdata_reg[`CHV_TAG_W-1:0];
+        abort_tag_reg <= wdata[`CHV_TAG_W-1:0];
       end
     end
   end
 
   always @(posedge clk) begin
     if (jobq_push) begin
-      queue_tag[queue_tail_reg] <= wdata_reg[`CHV_TAG_W-1:0];
+      queue_tag[queue_tail_reg] <= wdata[`CHV_TAG_W-1:0];
       queue_max_iter[queue_tail_reg] <= max_iter_reg;
       queue_trial_iter[queue_tail_reg] <= trial_iter_reg;
       queue_depth[queue_tail_reg] <= depth_reg;
