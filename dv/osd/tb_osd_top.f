@@ -2,6 +2,7 @@
 +incdir+dv/osd
 dv/osd/chv_osd_if.sv
 dv/osd/chv_osd_tb_pkg.sv
+dv/sva/chv_axil_slave_sva.sv
 dv/sva/chv_osd_regs_sva.sv
 dv/sva/chv_osd_table_sva.sv
 dv/sva/chv_osd_intake_sva.sv

@@ -16,10 +16,10 @@ bind chv_osd_regs chv_osd_regs_sva u_regs_sva (
     .s_axil_rresp  (s_axil_rresp),
     .s_axil_rvalid (s_axil_rvalid),
     .s_axil_rready (s_axil_rready),
-    .axil_state    (axil_state_reg),
-    .ar_have       (ar_have_reg),
-    .aw_have       (aw_have_reg),
-    .w_have        (w_have_reg),
+    .axil_state    ({u_axil.wr_en, u_axil.rd_en} | {2{s_axil_bvalid | s_axil_rvalid}}),
+    .ar_have       (u_axil.ar_have_reg),
+    .aw_have       (u_axil.aw_have_reg),
+    .w_have        (u_axil.w_have_reg),
     .commit_req    (commit_req),
     .abort_req     (abort_req),
     .abort_taken   (abort_taken),
@@ -38,6 +38,34 @@ bind chv_osd_regs chv_osd_regs_sva u_regs_sva (
     .cnt_jobs_out  (cnt_jobs_out_reg),
     .cnt_drained   (cnt_drained_reg),
     .cnt_failed    (cnt_failed_reg)
+);
+
+bind chv_axil_slave chv_axil_slave_sva #(
+    .GRANT_STAGE(GRANT_STAGE)
+) u_axil_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_axil_awvalid(s_axil_awvalid),
+    .s_axil_awready(s_axil_awready),
+    .s_axil_wvalid (s_axil_wvalid),
+    .s_axil_wready (s_axil_wready),
+    .s_axil_bresp  (s_axil_bresp),
+    .s_axil_bvalid (s_axil_bvalid),
+    .s_axil_bready (s_axil_bready),
+    .s_axil_arvalid(s_axil_arvalid),
+    .s_axil_arready(s_axil_arready),
+    .s_axil_rdata  (s_axil_rdata),
+    .s_axil_rresp  (s_axil_rresp),
+    .s_axil_rvalid (s_axil_rvalid),
+    .s_axil_rready (s_axil_rready),
+    .ar_have       (ar_have_reg),
+    .aw_have       (aw_have_reg),
+    .w_have        (w_have_reg),
+    .rd_en         (rd_en),
+    .rd_data       (rd_data),
+    .rd_error      (rd_error),
+    .wr_en         (wr_en),
+    .wr_error      (wr_error)
 );
 
 bind chv_osd_table chv_osd_table_sva u_table_sva (

@@ -234,9 +234,9 @@ bind chv_regs_q chv_regs_q_sva #(
     .s_axil_rresp     (s_axil_rresp),
     .s_axil_rvalid    (s_axil_rvalid),
     .s_axil_rready    (s_axil_rready),
-    .ar_have          (ar_have_reg),
-    .aw_have          (aw_have_reg),
-    .w_have           (w_have_reg),
+    .ar_have          (u_axil.ar_have_reg),
+    .aw_have          (u_axil.aw_have_reg),
+    .w_have           (u_axil.w_have_reg),
     .irq              (irq),
     .commit_req       (commit_req),
     .commit_done      (commit_done),
@@ -258,6 +258,34 @@ bind chv_regs_q chv_regs_q_sva #(
     .perf_sweeps_count(perf_sweeps_reg),
     .perf_cycles_count(perf_cycles_reg),
     .perf_slots_count (perf_slots_reg)
+);
+
+bind chv_axil_slave chv_axil_slave_sva #(
+    .GRANT_STAGE(GRANT_STAGE)
+) u_axil_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_axil_awvalid(s_axil_awvalid),
+    .s_axil_awready(s_axil_awready),
+    .s_axil_wvalid (s_axil_wvalid),
+    .s_axil_wready (s_axil_wready),
+    .s_axil_bresp  (s_axil_bresp),
+    .s_axil_bvalid (s_axil_bvalid),
+    .s_axil_bready (s_axil_bready),
+    .s_axil_arvalid(s_axil_arvalid),
+    .s_axil_arready(s_axil_arready),
+    .s_axil_rdata  (s_axil_rdata),
+    .s_axil_rresp  (s_axil_rresp),
+    .s_axil_rvalid (s_axil_rvalid),
+    .s_axil_rready (s_axil_rready),
+    .ar_have       (ar_have_reg),
+    .aw_have       (aw_have_reg),
+    .w_have        (w_have_reg),
+    .rd_en         (rd_en),
+    .rd_data       (rd_data),
+    .rd_error      (rd_error),
+    .wr_en         (wr_en),
+    .wr_error      (wr_error)
 );
 
 `default_nettype wire
