@@ -29,8 +29,15 @@ OSD = Block("post-processor", "chv_osd_{build}.f", ("result_cg", "event_cg"))
 BLOCKS = (DECODER, OSD)
 
 
-def block_of_file(file):
-    return OSD if Path(file).name.startswith("chv_osd_") else DECODER
+# the register front end sits in both blocks and counts in each
+SHARED_FILES = {"chv_axil_slave.v", "chv_axil_slave_sva.sv"}
+
+
+def blocks_of_file(file):
+    name = Path(file).name
+    if name in SHARED_FILES:
+        return (DECODER, OSD)
+    return (OSD,) if name.startswith("chv_osd_") else (DECODER,)
 
 
 def block_of_run(folder):
@@ -225,7 +232,7 @@ def rtl_files(block, builds):
     for build in builds:
         for raw in (ROOT / "rtl" / block.list_name.format(build=build)).read_text().splitlines():
             word = raw.strip()
-            if word.startswith("rtl/") and word.endswith(".v") and block_of_file(word) is block:
+            if word.startswith("rtl/") and word.endswith(".v") and block in blocks_of_file(word):
                 files.add(word)
     return sorted(files)
 
@@ -250,7 +257,7 @@ def code_figures(points, exclusions, arms, block, record=True):
     branches = defaultdict(lambda: defaultdict(int))
     for fields, count in points:
         file = fields.get("f", "")
-        if not file.startswith("rtl/") or block_of_file(file) is not block:
+        if not file.startswith("rtl/") or block not in blocks_of_file(file):
             continue
         kind = fields.get("t")
         if kind == "line":
@@ -292,7 +299,7 @@ def unreached_instances(points, exclusions, block):
     for fields, count in points:
         file = fields.get("f", "")
         kind = fields.get("t")
-        if file.startswith("rtl/") and block_of_file(file) is block and kind in ("line", "branch"):
+        if file.startswith("rtl/") and block in blocks_of_file(file) and kind in ("line", "branch"):
             line = int(fields.get("l", 0))
             arm = fields.get("o", "") if kind == "branch" else None
             if not any(item.covers(file, line, arm) for item in exclusions):
@@ -323,7 +330,7 @@ def cover_figures(points, exclusions, block):
             name = name.replace("__vlAnonCG_", "")
             if name.split(".")[0] in block.plan_groups:
                 bins[("plan", name)] += count
-        elif fields.get("t") == "user" and block_of_file(fields.get("f", "")) is block:
+        elif fields.get("t") == "user" and block in blocks_of_file(fields.get("f", "")):
             file = Path(fields.get("f", "")).name
             bins[("assertion", f"{file}:{fields.get('o', '')}")] += count
     rows = []

@@ -10,7 +10,9 @@ ROOT = Path(__file__).resolve().parent.parent.parent
 TABLE = ROOT / "dv/mutants/table.tsv"
 EXCLUDED = {"chv_top.v", "chv_osd_top.v", "chv_ram_1p.v", "chv_ram_2p.v"}
 
+# the shared s_axil front end is drawn from with the register unit of each block
 UNITS = (
+    ("chv_axil_slave", "regs_q"),
     ("chv_bt", "bt"),
     ("chv_cnu", "cnu"),
     ("chv_code", "code"),
@@ -31,6 +33,7 @@ TESTS = {
 }
 
 OSD_UNITS = (
+    ("chv_axil_slave", "osd_regs"),
     ("chv_osd_regs", "osd_regs"),
     ("chv_osd_table", "osd_table"),
     ("chv_osd_intake", "osd_intake"),
