@@ -14,9 +14,10 @@ Units
 ==============  ==============================================================
 Unit            Contents
 ==============  ==============================================================
-``chv_regs_q``  s_axil register file, job queue (4 entries, settings and tag),
-                completion queue (8), counters, interrupt, commit request and
-                refusal, submit checks, abort routing
+``chv_regs_q``  s_axil front end (``chv_axil_slave``), register file, job
+                queue (4 entries, settings and tag), completion queue (8),
+                counters, interrupt, commit request and refusal, submit
+                checks, abort routing
 ``chv_code``    s_axi slave, edge-table memory, occurrence-flag memory, two
                 prior buffers, check pass, row read and decode (IS and DE)
 ``chv_cnu``     working check-state memory, R_old reconstruction (RD),

@@ -18,8 +18,9 @@ Units
 ====================  ==========================================================
 Unit                  Contents
 ====================  ==========================================================
-``chv_osd_regs``      s_axil register file, settings, commit and abort request
-                      pulses, status, counters, interrupt
+``chv_osd_regs``      s_axil front end (``chv_axil_slave``), register file,
+                      settings, commit and abort request pulses, status,
+                      counters, interrupt
 ``chv_osd_table``     s_axi slave, pointer and check-index memories, commit,
                       the column-read port, and the check pass in
                       ``chv_osd_table_pass``
@@ -437,10 +438,13 @@ after ``header_load`` through ``result_done``. ``result_status``
 Registers (``chv_osd_regs``)
 ----------------------------
 
-States of the s_axil machine: ``AXIL_IDLE``, ``AXIL_READ``,
-``AXIL_WRITE``, ``AXIL_RESP``. A write is performed in ``AXIL_WRITE``, and its
-pulses (``commit_req``, ``abort_req``, ``count_clear``) are high in that
-cycle. ``bvalid`` rises in the next.
+The s_axil front end is ``chv_axil_slave`` with ``GRANT_STAGE`` set, the
+one shared with the decoder's ``chv_regs_q``. A waiting read, or else a
+write whose address and data have both arrived, is granted in a cycle
+without a response held and performed in the next, which is one cycle later
+than in the decoder. A write's pulses (``commit_req``, ``abort_req``,
+``count_clear``) are high in the cycle it is performed, and ``bvalid`` rises
+in the next.
 
 ====================  ================  ==========================================
 Signal                Width             Meaning
