@@ -66,6 +66,7 @@ module chv_vnu #(
   localparam WORD_W = 64;
   localparam GROUP = WORD_W / LANES;
   localparam ROW_BITS = VAR_W - BANK_W;
+  localparam LANE_W = BANK_W;
   localparam FLAG_W = 3 + DESC_W;
   localparam OFFER_W = 1 + COUNT_W;
 
@@ -146,6 +147,8 @@ module chv_vnu #(
   reg  [           LANES-1:0] rd_bank_active_reg;
   reg  [           LANES-1:0] rd_bank_first_reg;
   reg  [    LANES*BROW_W-1:0] rd_bank_row_reg;
+  reg  [           LANES-1:0] rd_forward_hit_reg;
+  reg  [    LANES*LANE_W-1:0] rd_forward_lane_reg;
 
   // SC stage registers
   reg  [    LANES*POST_W-1:0] sc_post_old_reg;
@@ -199,6 +202,7 @@ module chv_vnu #(
   wire [     LANES*LANES-1:0] de_lane_sel;
   wire [     LANES*LANES-1:0] de_bank_sel;
   wire [     LANES*LANES-1:0] rd_lane_sel;
+  wire [     LANES*LANES-1:0] rd_forward_sel;
   wire [     LANES*LANES-1:0] wb_lane_sel;
   wire [     LANES*LANES-1:0] wb_bank_sel;
   wire [     LANES*LANES-1:0] pa_lane_sel;
@@ -214,6 +218,7 @@ module chv_vnu #(
   wire [LANES*(POST_W+1)-1:0] rd_lane_data;
   wire [LANES*(POST_W+1)-1:0] wb_lane_data;
   wire [LANES*(POST_W+1)-1:0] wb_bank_data;
+  wire [LANES*(POST_W+1)-1:0] rd_forward_data;
   wire [    LANES*FLAG_W-1:0] pa_lane_flags;
   wire [    LANES*FLAG_W-1:0] pa_bank_flags;
   wire [   LANES*OFFER_W-1:0] os_bank_offer;
@@ -226,6 +231,13 @@ module chv_vnu #(
   wire [           LANES-1:0] rd_prev_hd;
   wire [           LANES-1:0] wb_hd_new;
   wire [           LANES-1:0] wb_late;
+
+  // same-row forward
+  wire [     LANES*VAR_W-1:0] rd_next_var;
+  wire [           LANES-1:0] rd_next_active;
+  wire [     LANES*VAR_W-1:0] wb_next_var;
+  wire [           LANES-1:0] wb_next_active;
+  wire                        wb_forward;
 
   // per-bank signals
   wire [           LANES-1:0] rd_bank_pending;
@@ -305,8 +317,51 @@ module chv_vnu #(
     end
   end
 
-  // RD: posterior and h through the read crossbar
-  assign rd_stall = rd_valid & ~rd_parity & (|rd_bank_hazard);
+  // Each RD lane finds the WB lane with its variable one cycle ahead, on the rows that RD and WB
+  // will hold, so the posterior loop passes a single select. A stalled RD row meets the row that
+  // WB takes from SC, and a hold keeps both rows.
+  assign rd_next_var = rd_load ? de_lane_var : rd_lane_var_reg;
+  assign rd_next_active = rd_load ? de_lane_valid : rd_lane_active_reg;
+  assign wb_next_var = wb_load ? sc_lane_var_reg : wb_lane_var_reg;
+  assign wb_next_active = wb_load ? sc_lane_active_reg : wb_lane_active_reg;
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_forward
+      wire    [ LANES-1:0] match;
+      reg     [LANE_W-1:0] source;
+      integer              source_index;
+
+      for (index = 0; index < LANES; index = index + 1) begin : g_source
+        assign match[index] = wb_next_active[index] &
+            (wb_next_var[index*VAR_W+:VAR_W] == rd_next_var[lane*VAR_W+:VAR_W]);
+      end
+
+      // a row names each bank at most once, so at most one lane matches
+      always @* begin
+        source = {LANE_W{1'b0}};
+        for (source_index = 0; source_index < LANES; source_index = source_index + 1) begin
+          if (match[source_index]) begin
+            source = source | source_index[LANE_W-1:0];
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        rd_forward_hit_reg[lane] <= rd_next_active[lane] & (|match);
+        rd_forward_lane_reg[lane*LANE_W+:LANE_W] <= source;
+      end
+
+      assign rd_forward_sel[lane*LANES+:LANES] = rd_forward_hit_reg[lane] ?
+          (LANE_ONE << rd_forward_lane_reg[lane*LANE_W+:LANE_W]) : {LANES{1'b0}};
+    end
+  endgenerate
+
+  // pipe_adv_back is left out of the forward to keep it off the posterior loop, which is safe
+  // because RD never advances while WB is held
+  assign wb_forward = wb_valid & ~wb_parity;
+
+  // RD: posterior and h through the read crossbar or the forward
+  assign rd_stall   = rd_valid & ~rd_parity & (|rd_bank_hazard);
 
   chv_vnu_xbar #(
       .PORTS(LANES),
@@ -315,6 +370,15 @@ module chv_vnu #(
       .sel     (rd_lane_sel),
       .data_in (rd_bank_data),
       .data_out(rd_lane_data)
+  );
+
+  chv_vnu_xbar #(
+      .PORTS(LANES),
+      .WIDTH(POST_W + 1)
+  ) u_forward_xbar (
+      .sel     (rd_forward_sel),
+      .data_in (wb_lane_data),
+      .data_out(rd_forward_data)
   );
 
   // forcing steps for a negative and for a non-negative base, prior -32 taken as -31
@@ -331,6 +395,10 @@ module chv_vnu #(
       wire                     first;
       wire                     restored;
       wire                     forced;
+      wire                     forward;
+      wire                     forward_post;
+      wire                     forward_hd;
+      wire        [POST_W-1:0] base;
       wire        [POST_W-1:0] post;
       wire        [ MSG_W-1:0] r_old;
       wire signed [   Q_W-1:0] r_wide;
@@ -342,8 +410,13 @@ module chv_vnu #(
       assign restored = rd_restore & first;
       assign forced = rd_force_en & first & (rd_lane_var_reg[lane*VAR_W+:VAR_W] == force_var);
 
-      assign post = restored ? rd_snap_post[lane*POST_W+:POST_W] :
+      // restored lanes never take the forward, so it is the last select before the subtraction
+      assign forward = wb_forward & rd_forward_hit_reg[lane];
+      assign forward_post = forward & ~restored;
+      assign forward_hd = forward & rd_forward_data[lane*(POST_W+1)+POST_W];
+      assign base = restored ? rd_snap_post[lane*POST_W+:POST_W] :
           rd_lane_data[lane*(POST_W+1)+:POST_W];
+      assign post = forward_post ? rd_forward_data[lane*(POST_W+1)+:POST_W] : base;
       assign rd_post_base[lane*POST_W+:POST_W] = post;
 
       // The forcing step has the opposite sign to the base and is at most 62, so the forced
@@ -357,7 +430,8 @@ module chv_vnu #(
 
       assign rd_q[lane*Q_W+:Q_W] = q;
       assign rd_hd_old[lane] = post[POST_W-1];
-      assign rd_prev_hd[lane] = rd_lane_data[lane*(POST_W+1)+POST_W];
+      assign rd_prev_hd[lane] = forward_hd ? rd_forward_data[lane*(POST_W+1)+POST_W-1] :
+          rd_lane_data[lane*(POST_W+1)+POST_W];
     end
   endgenerate
 
@@ -525,7 +599,6 @@ module chv_vnu #(
       wire                  wb_en;
       wire                  set_en;
       wire                  bypass;
-      wire                  bypass_hd;
       wire                  os_first;
       wire                  os_last;
       wire                  os_flip;
@@ -547,13 +620,9 @@ module chv_vnu #(
       assign wb_en = wb_write & wb_bank_active_reg[bank];
       assign set_en = rd_advance & rd_bank_active_reg[bank];
 
-      // pipe_adv_back is left out of the data bypass to keep it off the posterior loop, which is
-      // safe because rd never advances while wb is held
-      assign bypass = wb_valid & ~wb_parity & wb_bank_active_reg[bank] & (wb_row == rd_row);
-      assign bypass_hd = bypass & wb_last;
-      assign rd_bank_data[bank*(POST_W+1)+:POST_W+1] = {
-        bypass_hd ? wb_post[POST_W-1] : stored_hd, bypass ? wb_post : stored_post
-      };
+      // the data comes through the lane forward, the bank match only clears the stall
+      assign bypass = wb_forward & wb_bank_active_reg[bank] & (wb_row == rd_row);
+      assign rd_bank_data[bank*(POST_W+1)+:POST_W+1] = {stored_hd, stored_post};
       assign rd_bank_bypass[bank] = bypass & pipe_adv_back;
       assign rd_bank_restored[bank] = rd_restore & rd_bank_first_reg[bank];
       assign rd_bank_hazard[bank] = rd_bank_active_reg[bank] & ~rd_bank_restored[bank] &
