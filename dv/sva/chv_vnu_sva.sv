@@ -34,7 +34,9 @@ module chv_vnu_sva #(
     input wire [              LANES-1:0] rd_lane_active,
     input wire [              LANES-1:0] rd_lane_first,
     input wire [LANES*$clog2(N_MAX)-1:0] wb_lane_var,
-    input wire [              LANES-1:0] wb_lane_active
+    input wire [              LANES-1:0] wb_lane_active,
+    input wire [              LANES-1:0] rd_forward_hit,
+    input wire [LANES*$clog2(LANES)-1:0] rd_forward_lane
 );
 
   localparam VAR_W = $clog2(N_MAX);
@@ -144,6 +146,43 @@ module chv_vnu_sva #(
     end
   end
 
+  // forward select of each RD lane, found again through the banks of the WB row
+  logic forward_ok;
+  logic forward_used;
+
+  always_comb begin
+    logic [ LANES-1:0] wb_bank_used;
+    logic [ VAR_W-1:0] wb_bank_var  [LANES];
+    logic [BANK_W-1:0] wb_bank_lane [LANES];
+
+    wb_bank_used = '0;
+    forward_ok   = 1'b1;
+    forward_used = 1'b0;
+    for (int bank = 0; bank < LANES; bank++) begin
+      wb_bank_var[bank]  = '0;
+      wb_bank_lane[bank] = '0;
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (wb_lane_active[lane]) begin
+        wb_bank_used[wb_lane_var[lane*VAR_W+:BANK_W]] = 1'b1;
+        wb_bank_var[wb_lane_var[lane*VAR_W+:BANK_W]]  = wb_lane_var[lane*VAR_W+:VAR_W];
+        wb_bank_lane[wb_lane_var[lane*VAR_W+:BANK_W]] = BANK_W'(lane);
+      end
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic [VAR_W-1:0] v;
+      logic             hit;
+
+      v   = rd_lane_var[lane*VAR_W+:VAR_W];
+      hit = rd_lane_active[lane] & wb_bank_used[v[BANK_W-1:0]] & (wb_bank_var[v[BANK_W-1:0]] == v);
+      if ((rd_forward_hit[lane] !== hit) ||
+          (hit && (rd_forward_lane[lane*BANK_W+:BANK_W] !== wb_bank_lane[v[BANK_W-1:0]]))) begin
+        forward_ok = 1'b0;
+      end
+      forward_used = forward_used | hit;
+    end
+  end
+
   // base posteriors as read in RD, carried to WB
   logic [LANES*POST_W-1:0] sc_post_base;
   logic [LANES*POST_W-1:0] wb_post_base;
@@ -223,6 +262,21 @@ module chv_vnu_sva #(
   front_waits_for_stall_a :
   assert property (front_waits_for_stall_p);
 
+  // RD held in the last cycle while WB moved on
+  logic stalled_behind_wb;
+
+  always_ff @(posedge clk) begin
+    stalled_behind_wb <= rd_stall & pipe_adv_back;
+  end
+
+  // the select registered one cycle ahead fits the rows that RD and WB hold, under every
+  // pattern of stalls and holds
+  property forward_select_p;
+    @(posedge clk) disable iff (!rst_n) rd_valid && wb_valid |-> forward_ok;
+  endproperty
+  forward_select_a :
+  assert property (forward_select_p);
+
   // bank use of one row
   property rd_banks_distinct_p;
     @(posedge clk) disable iff (!rst_n) rd_valid |-> !rd_bank_clash;
@@ -267,42 +321,52 @@ module chv_vnu_sva #(
   bypass_cover :
   cover property (@(posedge clk) disable iff (!rst_n) rd_advance && wb_write && (|wb_writes));
 
+  forward_after_stall_cover :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rd_advance && wb_write && forward_used && stalled_behind_wb);
+
+  forward_in_hold_cover :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rd_valid && !rd_parity && wb_valid && !wb_parity && !pipe_adv_back && forward_used);
+
 endmodule
 
 bind chv_vnu chv_vnu_sva #(
     .N_MAX(N_MAX),
     .LANES(LANES)
 ) u_vnu_sva (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .pipe_adv_front(pipe_adv_front),
-    .pipe_adv_back (pipe_adv_back),
-    .rd_stall      (rd_stall),
-    .rd_valid      (rd_valid),
-    .rd_parity     (rd_parity),
-    .rd_restore    (rd_restore),
-    .rd_snap_post  (rd_snap_post),
-    .rd_force_en   (rd_force_en),
-    .force_var     (force_var),
-    .force_prior   (force_prior),
-    .rd_r_old      (rd_r_old),
-    .rd_post_base  (rd_post_base),
-    .rd_q          (rd_q),
-    .sc_valid      (sc_valid),
-    .wb_valid      (wb_valid),
-    .wb_parity     (wb_parity),
-    .wb_post_old   (wb_post_old),
-    .os_valid      (os_valid),
-    .init_wr_en    (init_wr_en),
-    .init_wr_row   (init_wr_row),
-    .copy_best_post(copy_best_post),
-    .copy_best_last(copy_best_last),
-    .os_offer      (os_offer),
-    .rd_lane_var   (rd_lane_var_reg),
-    .rd_lane_active(rd_lane_active_reg),
-    .rd_lane_first (rd_lane_first_reg),
-    .wb_lane_var   (wb_lane_var_reg),
-    .wb_lane_active(wb_lane_active_reg)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .pipe_adv_front (pipe_adv_front),
+    .pipe_adv_back  (pipe_adv_back),
+    .rd_stall       (rd_stall),
+    .rd_valid       (rd_valid),
+    .rd_parity      (rd_parity),
+    .rd_restore     (rd_restore),
+    .rd_snap_post   (rd_snap_post),
+    .rd_force_en    (rd_force_en),
+    .force_var      (force_var),
+    .force_prior    (force_prior),
+    .rd_r_old       (rd_r_old),
+    .rd_post_base   (rd_post_base),
+    .rd_q           (rd_q),
+    .sc_valid       (sc_valid),
+    .wb_valid       (wb_valid),
+    .wb_parity      (wb_parity),
+    .wb_post_old    (wb_post_old),
+    .os_valid       (os_valid),
+    .init_wr_en     (init_wr_en),
+    .init_wr_row    (init_wr_row),
+    .copy_best_post (copy_best_post),
+    .copy_best_last (copy_best_last),
+    .os_offer       (os_offer),
+    .rd_lane_var    (rd_lane_var_reg),
+    .rd_lane_active (rd_lane_active_reg),
+    .rd_lane_first  (rd_lane_first_reg),
+    .wb_lane_var    (wb_lane_var_reg),
+    .wb_lane_active (wb_lane_active_reg),
+    .rd_forward_hit (rd_forward_hit_reg),
+    .rd_forward_lane(rd_forward_lane_reg)
 );
 
 `default_nettype wire

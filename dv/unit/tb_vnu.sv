@@ -27,6 +27,8 @@ module tb_vnu;
   localparam int JOBS = 60;
   localparam int WATCHDOG = 400000;
   localparam int STUCK_LIMIT = 50;
+  localparam int DIRECTED_JOBS = 2;
+  localparam int PATTERNS = 7;
 
   typedef struct {
     int descs;
@@ -58,6 +60,7 @@ module tb_vnu;
     bit last;
     int sweep;
     bit force_en;
+    int hold;
     int force_var;
     logic [PRIOR_W-1:0] force_raw;
     int r_old[LANES];
@@ -206,6 +209,7 @@ module tb_vnu;
   int                 copy_percent;
   int                 stuck = 0;
   bit                 trace = 0;
+  int                 hold_plan           [int];
 
   // statistics
   int                 cycle = 0;
@@ -229,6 +233,21 @@ module tb_vnu;
   int                 forced_down = 0;
   int                 forced_low = 0;
 
+  // forwards by what the RD row met before it advanced: nothing, a stall, a hold, a stall and
+  // then a hold, a hold and then a stall, a forward before WB moved on, and h at a last occurrence
+  string              pattern_names       [PATTERNS] = '{
+      "at once",
+      "after a stall",
+      "through a hold",
+      "stall then hold",
+      "hold then stall",
+      "two write-back rows",
+      "h at a last occurrence"
+  };
+  int                 forward_patterns    [PATTERNS] = '{default: 0};
+  int                 rd_wait = 0;
+  bit                 rd_forward_early = 0;
+
   `include "chv_arith.svh"
 
   function automatic int noise_message();
@@ -246,6 +265,7 @@ module tb_vnu;
     empty.last   = 0;
     empty.sweep  = -1;
     empty.force_en = 0;
+    empty.hold = 0;
     empty.force_var = 0;
     empty.force_raw = '0;
     return empty;
@@ -257,19 +277,9 @@ module tb_vnu;
     int used;
     int limit;
     int choices;
-    int seen_first[int];
-    int seen_last[int];
 
     rows = new[row_count];
-    check_state = new[row_count];
-    foreach (check_state[row]) begin
-      for (int d = 0; d < CPW; d++) begin
-        check_state[row].min1n[d] = $urandom_range(MSG_MAX);
-        check_state[row].min2n[d] = $urandom_range(MSG_MAX);
-        check_state[row].pos[d]   = $urandom_range(MAX_WEIGHT - 1);
-      end
-      for (int lane = 0; lane < LANES; lane++) check_state[row].sign[lane] = $urandom_range(1);
-    end
+    random_check_state(row_count);
     rows_used = row_count;
     vars_used = var_count;
     for (int row = 0; row < row_count; row++) begin
@@ -298,6 +308,25 @@ module tb_vnu;
         if (lane >= used) rows[row].desc_of[lane] = 0;
       end
     end
+    mark_occurrences(row_count);
+  endtask
+
+  task automatic random_check_state(int row_count);
+    check_state = new[row_count];
+    foreach (check_state[row]) begin
+      for (int d = 0; d < CPW; d++) begin
+        check_state[row].min1n[d] = $urandom_range(MSG_MAX);
+        check_state[row].min2n[d] = $urandom_range(MSG_MAX);
+        check_state[row].pos[d]   = $urandom_range(MAX_WEIGHT - 1);
+      end
+      for (int lane = 0; lane < LANES; lane++) check_state[row].sign[lane] = $urandom_range(1);
+    end
+  endtask
+
+  // occurrence flags in table order
+  task automatic mark_occurrences(int row_count);
+    int seen_first[int];
+    int seen_last[int];
 
     for (int row = 0; row < row_count; row++) begin
       for (int lane = 0; lane < rows[row].slots; lane++) begin
@@ -335,6 +364,7 @@ module tb_vnu;
       entry.first  = follows && row == 0;
       entry.last   = row == rows_used - 1;
       entry.sweep  = sweep_count;
+      entry.hold   = hold_plan.exists(row) ? hold_plan[row] : 0;
       issue.push_back(entry);
       while ($urandom_range(99) < gap_percent) issue.push_back(bubble());
     end
@@ -487,6 +517,26 @@ module tb_vnu;
       if (rows[wb.row].var_index[lane] == var_index) return 1;
     end
     return 0;
+  endfunction
+
+  function automatic bit forwards_hd();
+    for (int lane = 0; lane < rows[wb.row].slots; lane++) begin
+      if (!rows[wb.row].last[lane]) continue;
+      for (int slot = 0; slot < rows[rd.row].slots; slot++) begin
+        if (rows[rd.row].var_index[slot] == rows[wb.row].var_index[lane]) return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // what the RD row has met so far, as an index of pattern_names
+  function automatic int next_wait(int wait_index, bit held);
+    case (wait_index)
+      0: return held ? 2 : 1;
+      1: return held ? 3 : 1;
+      2: return held ? 2 : 4;
+      default: return wait_index;
+    endcase
   endfunction
 
   function automatic bit expected_stall(bit writing, output bit bypass);
@@ -666,6 +716,7 @@ module tb_vnu;
     bit bypass;
     bit dropping;
     bit boundary;
+    bit forward;
 
     @(negedge clk);
     cycle++;
@@ -681,6 +732,10 @@ module tb_vnu;
     hold = wb.valid && wb.first &&
         !(decide_at.exists(wb.sweep - 1) && decide_at[wb.sweep-1] <= cycle);
     if (wb.valid && !hold && $urandom_range(99) < hold_percent) hold = 1;
+    if (wb.valid && wb.hold > 0) begin
+      hold = 1;
+      wb.hold--;
+    end
     if (dropping) hold = 1;
     if (hold) holds++;
     writing = wb.valid && !hold && !wb.parity;
@@ -704,6 +759,19 @@ module tb_vnu;
 
     if (rd.valid && !rd.parity && rd_stall === 1'b1) stalls++;
     if (rd.valid && pipe_adv_front && bypass) bypass_reads++;
+
+    // forward patterns, with a held WB row counted as if it wrote
+    void'(expected_stall(wb.valid && !wb.parity, forward));
+    if (rd.valid && !rd.parity) begin
+      if (pipe_adv_front && forward) begin
+        forward_patterns[rd_wait]++;
+        if (rd_forward_early) forward_patterns[5]++;
+        if (forwards_hd()) forward_patterns[6]++;
+      end else if (!pipe_adv_front) begin
+        rd_wait = next_wait(rd_wait, hold);
+        if (forward && !hold) rd_forward_early = 1;
+      end
+    end
     if (rd.valid && !pipe_adv_front && !hold) stuck++;
     else stuck = 0;
     if (stuck > STUCK_LIMIT) begin
@@ -740,6 +808,8 @@ module tb_vnu;
         pending[rows[rd.row].var_index[lane]] = 1;
       end
       rd = de;
+      rd_wait = 0;
+      rd_forward_early = 0;
       if (rd.valid) begin
         compute_row(rd);
         rows_checked++;
@@ -867,6 +937,71 @@ module tb_vnu;
     decide_at.delete();
   endtask
 
+  function automatic int var_at(int bank, int bank_row);
+    return bank + LANES * bank_row;
+  endfunction
+
+  // one check of the given variables
+  task automatic set_row(int row, int count, int first_var, int second_var, int third_var);
+    int chosen[3];
+
+    chosen = '{first_var, second_var, third_var};
+    rows[row].descs = 1;
+    rows[row].slots = count;
+    for (int d = 0; d < CPW; d++) begin
+      rows[row].weight[d] = (d == 0) ? count : 0;
+      rows[row].start[d]  = 0;
+      rows[row].synd[d]   = $urandom_range(1);
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      rows[row].desc_of[lane]   = 0;
+      rows[row].var_index[lane] = (lane < count) ? chosen[lane] : 0;
+    end
+  endtask
+
+  // Rows in which every forward pattern appears. Row 1 reads a variable of row 0 directly behind
+  // it, row 3 one of row 1 with a row between, and row 6 one of row 4 and one of row 5, while row
+  // 5 holds another variable of that bank. Row 0 of the next sweep reads the variable whose last
+  // occurrence is in row 6. Each forwarded variable changes lane between its rows.
+  task automatic run_directed_job();
+    norm_code  = $urandom_range(3);
+    window     = HIST;
+    job_window = window;
+
+    rows = new[8];
+    set_row(0, 3, var_at(0, 0), var_at(1, 0), var_at(5, 0));
+    set_row(1, 2, var_at(2, 0), var_at(0, 0), 0);
+    set_row(2, 1, var_at(3, 1), 0, 0);
+    set_row(3, 2, var_at(4, 1), var_at(2, 0), 0);
+    set_row(4, 1, var_at(5, 0), 0, 0);
+    set_row(5, 2, var_at(5, 1), var_at(6, 0), 0);
+    set_row(6, 2, var_at(6, 0), var_at(5, 0), 0);
+    set_row(7, 2, var_at(7, 0), var_at(0, 1), 0);
+    rows_used = 8;
+    vars_used = 2 * LANES;
+    random_check_state(rows_used);
+    mark_occurrences(rows_used);
+
+    gap_percent  = 0;
+    hold_percent = 0;
+    copy_percent = 0;
+    initialize(vars_used);
+
+    // the decision holds row 0 of every later sweep for a cycle, while row 1 waits behind it
+    queue_sweep(1, 0, 0);
+    hold_plan[1] = 2;
+    queue_sweep(0, 1, 0);
+    hold_plan.delete();
+    hold_plan[4] = 2;
+    queue_sweep(0, 1, 0);
+    hold_plan.delete();
+    gap_percent = 30;
+    queue_sweep(0, 1, 0);
+    queue_sweep(0, 1, 0);
+    run_until_idle();
+    decide_at.delete();
+  endtask
+
   initial begin
     int seed_value;
 
@@ -889,6 +1024,19 @@ module tb_vnu;
 
     for (int job = 0; job < JOBS; job++) run_job(job);
     repeat (4) step();
+
+    forward_patterns = '{default: 0};
+    for (int job = 0; job < DIRECTED_JOBS; job++) run_directed_job();
+    repeat (4) step();
+    for (int pattern = 0; pattern < PATTERNS; pattern++) begin
+      if (forward_patterns[pattern] == 0) begin
+        $display("ERROR directed rows gave no forward %s", pattern_names[pattern]);
+        errors++;
+      end
+    end
+    $display("directed forwards: %0d at once, %0d after a stall, %0d through a hold, %0d stall then hold, %0d hold then stall, %0d from two write-back rows, %0d with h",
+             forward_patterns[0], forward_patterns[1], forward_patterns[2], forward_patterns[3],
+             forward_patterns[4], forward_patterns[5], forward_patterns[6]);
 
     if (stalls == 0 || bypass_reads == 0 || holds == 0 || drops == 0 || parity_rows == 0 ||
         late_flips == 0 || offers == 0 || parity_offers == 0 || copies[0] == 0 || copies[1] == 0 || copies[2] == 0 ||
