@@ -24,7 +24,7 @@ Unit            Contents
                 state and sign parities (SC), check-state write (WB)
 ``chv_vnu``     banked per-variable state in flops (posterior, pending,
                 previous hard decision, unsatisfied touch, history), pending
-                stall and write-to-read bypass, Q and messages (RD), posterior
+                stall and write-to-read forward, Q and messages (RD), posterior
                 update (WB), late flips, touch and history update (OS), last
                 and best hard-decision arrays
 ``chv_synd``    s_axis intake and pairing, two syndrome buffers, syndrome
@@ -51,8 +51,8 @@ DE      decode        memory outputs valid; ``chv_code`` decodes the row into
                       check-state row; ``chv_synd`` gathers the syndrome bits
                       of the row's checks; ``chv_vnu`` maps lanes to banks
 RD      read          ``chv_vnu`` checks pending bits, reads posteriors and
-                      previous hard decisions through the read crossbar (with
-                      bypass from WB), sets pending bits, forms Q;
+                      previous hard decisions through the read crossbar (or
+                      the forward from WB), sets pending bits, forms Q;
                       ``chv_cnu`` forms ``rd_r_old``
 SC      scan          ``chv_cnu`` compares the lanes of each check on
                       ``sc_q`` and forms R_new and the new check state
@@ -85,8 +85,42 @@ consumer qualifies data with the stage valid from ``chv_bt``.
 
 The posterior loop is two cycles. A row that reads a variable in RD at cycle
 t writes it in WB at t + 2, and a dependent row can read it in RD at t + 2
-through the bypass. A dependent row directly behind its producer therefore
+through the forward. A dependent row directly behind its producer therefore
 stalls one cycle, which is the 2W term of IC.
+
+Same-row forward
+~~~~~~~~~~~~~~~~
+
+When the row in RD reads a variable that the row in WB writes in the same
+cycle, ``chv_vnu`` takes the new posterior ``sat8(Q + R_new)`` of that WB
+lane directly into the RD lane, through one select per RD lane, instead of
+the value in the bank. h(v) is forwarded with it when the WB lane is the
+variable's last occurrence. The write crossbar (lane to bank) only feeds the
+bank write, so the posterior loop from ``wb_q_reg`` and ``wb_r_new`` to
+``sc_q_reg`` passes a single 64-way select.
+
+The select of each RD lane (whether a WB lane holds its variable, and which
+one) is registered one cycle ahead. Every RD lane variable is compared with
+every WB lane variable of the rows that the RD and WB registers will hold in
+the next cycle:
+
+==================  =================  ==========  ==========
+``pipe_adv_front``  ``pipe_adv_back``  RD row      WB row
+==================  =================  ==========  ==========
+1                   1                  DE row      SC row
+0 (stall)           1                  RD row      SC row
+0                   0 (hold)           RD row      WB row
+==================  =================  ==========  ==========
+
+The choice follows the loads of the stage registers (``de_valid`` and
+``sc_valid`` included), so the select always belongs to the lane registers
+of RD and WB. The compare of lane variables (``LANES * LANES`` compares of
+``VAR_W`` bits) is smaller than a lookup of the RD lanes in the bank rows of
+the WB row, which would need a crossbar of lane numbers and rows for every
+RD lane. The forward is used when WB holds a sweep row (``wb_valid &
+~wb_parity``). ``pipe_adv_back`` is left out because RD never advances while
+WB is held. Restored lanes take the snapshot. The row compare of each bank
+between RD and WB is kept for the pending stall only.
 
 Sweep boundary
 ~~~~~~~~~~~~~~
