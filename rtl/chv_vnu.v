@@ -67,6 +67,7 @@ module chv_vnu #(
   localparam GROUP = WORD_W / LANES;
   localparam ROW_BITS = VAR_W - BANK_W;
   localparam LANE_W = BANK_W;
+  localparam FIND_W = 1 + BROW_W + LANE_W;
   localparam FLAG_W = 3 + DESC_W;
   localparam OFFER_W = 1 + COUNT_W;
 
@@ -147,6 +148,7 @@ module chv_vnu #(
   reg  [           LANES-1:0] rd_bank_active_reg;
   reg  [           LANES-1:0] rd_bank_first_reg;
   reg  [    LANES*BROW_W-1:0] rd_bank_row_reg;
+  reg  [    LANES*LANE_W-1:0] rd_bank_lane_reg;
   reg  [           LANES-1:0] rd_forward_hit_reg;
   reg  [    LANES*LANE_W-1:0] rd_forward_lane_reg;
 
@@ -162,6 +164,7 @@ module chv_vnu #(
   reg  [    LANES*DESC_W-1:0] sc_lane_desc_reg;
   reg  [           LANES-1:0] sc_bank_active_reg;
   reg  [    LANES*BROW_W-1:0] sc_bank_row_reg;
+  reg  [    LANES*LANE_W-1:0] sc_bank_lane_reg;
 
   // WB stage registers
   reg  [       LANES*Q_W-1:0] wb_q_reg;
@@ -175,6 +178,7 @@ module chv_vnu #(
   reg  [    LANES*DESC_W-1:0] wb_lane_desc_reg;
   reg  [           LANES-1:0] wb_bank_active_reg;
   reg  [    LANES*BROW_W-1:0] wb_bank_row_reg;
+  reg  [    LANES*LANE_W-1:0] wb_bank_lane_reg;
 
   // PA stage registers
   reg                         pa_parity_reg;
@@ -202,6 +206,7 @@ module chv_vnu #(
   wire [     LANES*LANES-1:0] de_lane_sel;
   wire [     LANES*LANES-1:0] de_bank_sel;
   wire [     LANES*LANES-1:0] rd_lane_sel;
+  wire [     LANES*LANES-1:0] rd_next_sel;
   wire [     LANES*LANES-1:0] rd_forward_sel;
   wire [     LANES*LANES-1:0] wb_lane_sel;
   wire [     LANES*LANES-1:0] wb_bank_sel;
@@ -214,6 +219,7 @@ module chv_vnu #(
   wire [    LANES*BROW_W-1:0] de_bank_row;
   wire [           LANES-1:0] de_bank_active;
   wire [           LANES-1:0] de_bank_first;
+  wire [    LANES*LANE_W-1:0] de_bank_lane;
   wire [LANES*(POST_W+1)-1:0] rd_bank_data;
   wire [LANES*(POST_W+1)-1:0] rd_lane_data;
   wire [LANES*(POST_W+1)-1:0] wb_lane_data;
@@ -233,10 +239,8 @@ module chv_vnu #(
   wire [           LANES-1:0] wb_late;
 
   // same-row forward
-  wire [     LANES*VAR_W-1:0] rd_next_var;
-  wire [           LANES-1:0] rd_next_active;
-  wire [     LANES*VAR_W-1:0] wb_next_var;
-  wire [           LANES-1:0] wb_next_active;
+  wire [    LANES*FIND_W-1:0] wb_next_bank;
+  wire [    LANES*FIND_W-1:0] rd_next_found;
   wire                        wb_forward;
 
   // per-bank signals
@@ -304,6 +308,25 @@ module chv_vnu #(
       .data_out(de_bank_first)
   );
 
+  // lane of each bank, a row names each bank at most once
+  generate
+    for (bank = 0; bank < LANES; bank = bank + 1) begin : g_de_bank_lane
+      reg     [LANE_W-1:0] source;
+      integer              source_index;
+
+      always @* begin
+        source = {LANE_W{1'b0}};
+        for (source_index = 0; source_index < LANES; source_index = source_index + 1) begin
+          if (de_bank_sel[bank*LANES+source_index]) begin
+            source = source | source_index[LANE_W-1:0];
+          end
+        end
+      end
+
+      assign de_bank_lane[bank*LANE_W+:LANE_W] = source;
+    end
+  endgenerate
+
   always @(posedge clk) begin
     if (rd_load) begin
       rd_lane_var_reg    <= de_lane_var;
@@ -314,47 +337,58 @@ module chv_vnu #(
       rd_bank_active_reg <= de_bank_active;
       rd_bank_first_reg  <= de_bank_first;
       rd_bank_row_reg    <= de_bank_row;
+      rd_bank_lane_reg   <= de_bank_lane;
     end
   end
 
   // Each RD lane finds the WB lane with its variable one cycle ahead, on the rows that RD and WB
   // will hold, so the posterior loop passes a single select. A stalled RD row meets the row that
   // WB takes from SC, and a hold keeps both rows.
-  assign rd_next_var = rd_load ? de_lane_var : rd_lane_var_reg;
-  assign rd_next_active = rd_load ? de_lane_valid : rd_lane_active_reg;
-  assign wb_next_var = wb_load ? sc_lane_var_reg : wb_lane_var_reg;
-  assign wb_next_active = wb_load ? sc_lane_active_reg : wb_lane_active_reg;
-
   generate
+    for (bank = 0; bank < LANES; bank = bank + 1) begin : g_forward_bank
+      assign wb_next_bank[bank*FIND_W+:FIND_W] = wb_load ? {
+        sc_bank_active_reg[bank],
+        sc_bank_row_reg[bank*BROW_W+:BROW_W],
+        sc_bank_lane_reg[bank*LANE_W+:LANE_W]
+      } : {
+        wb_bank_active_reg[bank],
+        wb_bank_row_reg[bank*BROW_W+:BROW_W],
+        wb_bank_lane_reg[bank*LANE_W+:LANE_W]
+      };
+    end
+
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_forward
-      wire    [ LANES-1:0] match;
-      reg     [LANE_W-1:0] source;
-      integer              source_index;
+      wire [ VAR_W-1:0] var_next;
+      wire              active_next;
+      wire              found_active;
+      wire [BROW_W-1:0] found_row;
+      wire [LANE_W-1:0] found_lane;
 
-      for (index = 0; index < LANES; index = index + 1) begin : g_source
-        assign match[index] = wb_next_active[index] &
-            (wb_next_var[index*VAR_W+:VAR_W] == rd_next_var[lane*VAR_W+:VAR_W]);
-      end
-
-      // a row names each bank at most once, so at most one lane matches
-      always @* begin
-        source = {LANE_W{1'b0}};
-        for (source_index = 0; source_index < LANES; source_index = source_index + 1) begin
-          if (match[source_index]) begin
-            source = source | source_index[LANE_W-1:0];
-          end
-        end
-      end
+      assign var_next = rd_load ? de_lane_var[lane*VAR_W+:VAR_W] :
+          rd_lane_var_reg[lane*VAR_W+:VAR_W];
+      assign active_next = rd_load ? de_lane_valid[lane] : rd_lane_active_reg[lane];
+      assign rd_next_sel[lane*LANES+:LANES] = LANE_ONE << var_next[BANK_W-1:0];
+      assign {found_active, found_row, found_lane} = rd_next_found[lane*FIND_W+:FIND_W];
 
       always @(posedge clk) begin
-        rd_forward_hit_reg[lane] <= rd_next_active[lane] & (|match);
-        rd_forward_lane_reg[lane*LANE_W+:LANE_W] <= source;
+        rd_forward_hit_reg[lane] <= active_next & found_active &
+            (found_row == var_next[VAR_W-1:BANK_W]);
+        rd_forward_lane_reg[lane*LANE_W+:LANE_W] <= found_lane;
       end
 
       assign rd_forward_sel[lane*LANES+:LANES] = rd_forward_hit_reg[lane] ?
           (LANE_ONE << rd_forward_lane_reg[lane*LANE_W+:LANE_W]) : {LANES{1'b0}};
     end
   endgenerate
+
+  chv_vnu_xbar #(
+      .PORTS(LANES),
+      .WIDTH(FIND_W)
+  ) u_find_xbar (
+      .sel     (rd_next_sel),
+      .data_in (wb_next_bank),
+      .data_out(rd_next_found)
+  );
 
   // pipe_adv_back is left out of the forward to keep it off the posterior loop, which is safe
   // because RD never advances while WB is held
@@ -448,6 +482,7 @@ module chv_vnu #(
       sc_lane_desc_reg   <= rd_lane_desc_reg;
       sc_bank_active_reg <= rd_bank_active_reg;
       sc_bank_row_reg    <= rd_bank_row_reg;
+      sc_bank_lane_reg   <= rd_bank_lane_reg;
     end
   end
 
@@ -468,6 +503,7 @@ module chv_vnu #(
       wb_lane_desc_reg   <= sc_lane_desc_reg;
       wb_bank_active_reg <= sc_bank_active_reg;
       wb_bank_row_reg    <= sc_bank_row_reg;
+      wb_bank_lane_reg   <= sc_bank_lane_reg;
     end
   end
 
