@@ -100,9 +100,8 @@ bank write, so the posterior loop from ``wb_q_reg`` and ``wb_r_new`` to
 ``sc_q_reg`` passes a single 64-way select.
 
 The select of each RD lane (whether a WB lane holds its variable, and which
-one) is registered one cycle ahead. Every RD lane variable is compared with
-every WB lane variable of the rows that the RD and WB registers will hold in
-the next cycle:
+one) is registered one cycle ahead, for the rows that the RD and WB registers
+will hold in the next cycle:
 
 ==================  =================  ==========  ==========
 ``pipe_adv_front``  ``pipe_adv_back``  RD row      WB row
@@ -114,13 +113,18 @@ the next cycle:
 
 The choice follows the loads of the stage registers (``de_valid`` and
 ``sc_valid`` included), so the select always belongs to the lane registers
-of RD and WB. The compare of lane variables (``LANES * LANES`` compares of
-``VAR_W`` bits) is smaller than a lookup of the RD lanes in the bank rows of
-the WB row, which would need a crossbar of lane numbers and rows for every
-RD lane. The forward is used when WB holds a sweep row (``wb_valid &
-~wb_parity``). ``pipe_adv_back`` is left out because RD never advances while
-WB is held. Restored lanes take the snapshot. The row compare of each bank
-between RD and WB is kept for the pending stall only.
+of RD and WB. Next to the row and the active bit of each bank, every stage
+from RD to WB carries the lane that holds the bank (``*_bank_lane_reg``,
+encoded in DE from the bank selects). The bank number of each RD lane picks
+these three fields of the chosen WB row through a crossbar, and the lane
+takes the forward when that bank is active and its row equals the lane's
+row. This crossbar is smaller than a compare of every RD lane variable with
+every WB lane variable.
+
+The forward is used when WB holds a sweep row (``wb_valid & ~wb_parity``).
+``pipe_adv_back`` is left out because RD never advances while WB is held.
+Restored lanes take the snapshot. The row compare of each bank between RD
+and WB is kept for the pending stall only.
 
 Sweep boundary
 ~~~~~~~~~~~~~~
