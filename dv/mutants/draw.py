@@ -8,7 +8,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
 TABLE = ROOT / "dv/mutants/table.tsv"
-EXCLUDED = {"chv_top.v", "chv_osd_top.v", "chv_ram_1p.v", "chv_ram_2p.v"}
+EXCLUDED = {"chv_top.v", "chv_osd_top.v", "chv_win_top.v", "chv_ram_1p.v", "chv_ram_2p.v"}
 
 # the shared s_axil front end is drawn from with the register unit of each block
 UNITS = (
@@ -55,12 +55,34 @@ OSD_TESTS = {
     "osd_out": "osd small random 1",
 }
 
+WIN_UNITS = (
+    ("chv_win_regs", "win_regs"),
+    ("chv_win_intake", "win_intake"),
+    ("chv_win_seq", "win_seq"),
+    ("chv_win_submit", "win_submit"),
+    ("chv_win_build", "win_build"),
+    ("chv_win_scatter", "win_scatter"),
+    ("chv_win_commit", "win_commit"),
+)
+
+WIN_TESTS = {
+    "win_regs": "win small start_refused 1",
+    "win_intake": "win small bad_rounds 1",
+    "win_seq": "win small random 1",
+    "win_submit": "win small wm2 1",
+    "win_build": "win small random 1",
+    "win_scatter": "win small random 1",
+    "win_commit": "win small random 1",
+}
+
 # every draw has its own seed and ids, and only the decoder draw may write a new table
 DRAWS = {
     "decoder": {"seed": "chivilcoy-bp mutants draw 1", "per_class": 15, "first": 1,
                 "units": UNITS, "tests": TESTS},
     "osd": {"seed": "chivilcoy-bp mutants draw osd", "per_class": 8, "first": 31,
             "units": OSD_UNITS, "tests": OSD_TESTS},
+    "win": {"seed": "chivilcoy-bp mutants draw win", "per_class": 8, "first": 47,
+            "units": WIN_UNITS, "tests": WIN_TESTS},
 }
 
 CONTROL_WORDS = {
