@@ -99,6 +99,12 @@ module chv_win_build (
   reg loaded_all_reg;
   reg done_reg;
 
+  // previous and boundary writes
+  reg write_valid_reg;
+  reg write_capture_reg;
+  reg [WORD_W-1:0] write_word_reg;
+  reg [63:0] write_raw_reg;
+
   reg [M_MAX-1:0] prev_reg;
   reg [M_MAX-1:0] boundary_reg;
 
@@ -150,7 +156,8 @@ module chv_win_build (
 
   // events of the word in the data stage
   wire [63:0] ram_word = skid_valid_reg ? skid_reg : ring_rd_data;
-  wire [63:0] prev_word = prev_reg[{s1_word_reg, 6'd0}+:64];
+  wire prev_bypass = write_valid_reg && (write_word_reg == s1_word_reg);
+  wire [63:0] prev_word = prev_bypass ? write_raw_reg : prev_reg[{s1_word_reg, 6'd0}+:64];
   wire [63:0] raw_word = s1_ram_reg ? ram_word : prev_word;
   wire [63:0] events_word = (raw_word ^ prev_word) & (s1_tail_reg ? tail_mask_reg : {64{1'b1}});
   wire s1_move = s1_valid_reg && advance && !kill;
@@ -298,6 +305,28 @@ module chv_win_build (
     end
   end
 
+  // The previous and boundary words are written one cycle after the data stage, so their enables
+  // come from registers and not from the stall. The data stage takes a word written in that cycle
+  // from the write register. The boundary is therefore whole one cycle after build_done.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_valid_reg   <= 1'b0;
+      write_capture_reg <= 1'b0;
+    end else begin
+      write_valid_reg   <= s1_move;
+      write_capture_reg <= capture_en;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s1_move) begin
+      write_word_reg <= s1_word_reg;
+      write_raw_reg  <= raw_word;
+    end
+  end
+
+  wire capture_write = write_valid_reg && write_capture_reg;
+
   // previous round and boundary
   reg [M_MAX-1:0] prev_next;
   reg [M_MAX-1:0] boundary_next;
@@ -305,11 +334,11 @@ module chv_win_build (
   always @* begin
     prev_next = prev_reg;
     boundary_next = boundary_reg;
-    if (s1_move) begin
-      prev_next[{s1_word_reg, 6'd0}+:64] = raw_word;
+    if (write_valid_reg) begin
+      prev_next[{write_word_reg, 6'd0}+:64] = write_raw_reg;
     end
-    if (capture_en) begin
-      boundary_next[{s1_word_reg, 6'd0}+:64] = raw_word;
+    if (capture_write) begin
+      boundary_next[{write_word_reg, 6'd0}+:64] = write_raw_reg;
     end
     if (boundary_toggle) begin
       boundary_next[boundary_index] = !boundary_next[boundary_index];

@@ -35,6 +35,7 @@ module chv_win_build_sva (
     input wire                            m_axis_synd_tready,
 
     input wire capture_en,
+    input wire capture_write,
     input wire s1_move
 );
 
@@ -253,13 +254,16 @@ module chv_win_build_sva (
   moves_of_live_packet :
   assert property (build_done && (load || !dead) |-> moves == rounds * words);
 
+  capture_written_next :
+  assert property (settled |-> capture_write == $past(capture_en));
+
   boundary_held :
-  assert property (settled && !capture_en && !boundary_toggle && !stream_start |=> $stable(
+  assert property (settled && !capture_write && !boundary_toggle && !stream_start |=> $stable(
       boundary
   ));
 
   toggle_flips_one_bit :
-  assert property (settled && boundary_toggle && !capture_en && !stream_start |=> (boundary ^ $past(
+  assert property (settled && boundary_toggle && !capture_write && !stream_start |=> (boundary ^ $past(
       boundary
   )) == (M_MAX'(1) << $past(
       boundary_index
