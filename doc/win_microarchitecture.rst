@@ -165,7 +165,8 @@ Signal                From, to             Meaning
 ``build_tag``         seq, build           window tag
 ``build_ready``       build, seq           no packet or load in progress
 ``build_done``        build, seq           packet's last beat sent or load
-                                           finished
+                                           finished (the boundary is whole
+                                           from the next cycle)
 ``build_busy``        build, regs          a packet is in progress
 ``job_dead``          seq, build           level: complete the current packet
                                            with zero beats
