@@ -275,8 +275,9 @@ Signal                From, to             Meaning
 In the ``cmt_req`` cycle a corrected window's update is XORed into the frame
 and the boundary is copied into the reference. The packet then sends the two
 header beats and the update beats (zeros for a failed window) from the update
-register, one a cycle, and the update register is cleared in the cycle of the
-last beat.
+register, one a cycle. The update register is cleared in the cycle after the
+last beat, so that ``m_axis_commit_tready`` does not reach every update bit,
+and neither a toggle nor a corrected commit can come in that cycle.
 
 Start check
 -----------

@@ -146,11 +146,23 @@ module chv_win_commit (
     end
   end
 
+  // The update is cleared in the cycle after the last beat, so that tready does not reach every
+  // update bit. No toggle or commit can come that early.
+  reg clear_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      clear_reg <= 1'b0;
+    end else begin
+      clear_reg <= packet_end;
+    end
+  end
+
   // frame, update and reference
   reg [N_MAX-1:0] update_next;
 
   always @* begin
-    update_next = packet_end ? {N_MAX{1'b0}} : update_reg;
+    update_next = clear_reg ? {N_MAX{1'b0}} : update_reg;
     if (update_toggle) begin
       update_next[update_index] = !update_next[update_index];
     end

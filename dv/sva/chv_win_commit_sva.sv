@@ -62,15 +62,20 @@ module chv_win_commit_sva (
     settled <= rst_n;
   end
 
-  wire take = m_axis_commit_tvalid && m_axis_commit_tready;
-  wire packet_end = take && m_axis_commit_tlast;
+  wire              take = m_axis_commit_tvalid && m_axis_commit_tready;
+  wire              packet_end = take && m_axis_commit_tlast;
 
-  // update model from the toggles alone
+  // update model from the toggles alone, cleared in the cycle after the last beat
   logic [N_MAX-1:0] update_model;
   logic [N_MAX-1:0] update_next;
+  logic             clear_due;
+
+  always_ff @(posedge clk) begin
+    clear_due <= rst_n && packet_end;
+  end
 
   always_comb begin
-    update_next = packet_end ? '0 : update_model;
+    update_next = clear_due ? '0 : update_model;
     if (update_toggle) begin
       update_next[update_index] = !update_next[update_index];
     end
@@ -186,7 +191,10 @@ module chv_win_commit_sva (
   assert property (settled |-> update_reg == update_model);
 
   update_cleared_after_packet :
-  assert property (packet_end && !update_toggle |=> update_reg == '0);
+  assert property (packet_end |=> !update_toggle |=> update_reg == '0);
+
+  no_commit_before_clear :
+  assert property (packet_end |=> !(cmt_req && cmt_corrected) && !update_toggle);
 
   // frame and reference
   frame_takes_update :
