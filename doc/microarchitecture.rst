@@ -14,9 +14,10 @@ Units
 ==============  ==============================================================
 Unit            Contents
 ==============  ==============================================================
-``chv_regs_q``  s_axil register file, job queue (4 entries, settings and tag),
-                completion queue (8), counters, interrupt, commit request and
-                refusal, submit checks, abort routing
+``chv_regs_q``  s_axil front end (``chv_axil_slave``), register file, job
+                queue (4 entries, settings and tag), completion queue (8),
+                counters, interrupt, commit request and refusal, submit
+                checks, abort routing
 ``chv_code``    s_axi slave, edge-table memory, occurrence-flag memory, two
                 prior buffers, check pass, row read and decode (IS and DE)
 ``chv_cnu``     working check-state memory, R_old reconstruction (RD),
@@ -24,7 +25,7 @@ Unit            Contents
                 state and sign parities (SC), check-state write (WB)
 ``chv_vnu``     banked per-variable state in flops (posterior, pending,
                 previous hard decision, unsatisfied touch, history), pending
-                stall and write-to-read bypass, Q and messages (RD), posterior
+                stall and write-to-read forward, Q and messages (RD), posterior
                 update (WB), late flips, touch and history update (OS), last
                 and best hard-decision arrays
 ``chv_synd``    s_axis intake and pairing, two syndrome buffers, syndrome
@@ -51,8 +52,8 @@ DE      decode        memory outputs valid; ``chv_code`` decodes the row into
                       check-state row; ``chv_synd`` gathers the syndrome bits
                       of the row's checks; ``chv_vnu`` maps lanes to banks
 RD      read          ``chv_vnu`` checks pending bits, reads posteriors and
-                      previous hard decisions through the read crossbar (with
-                      bypass from WB), sets pending bits, forms Q;
+                      previous hard decisions through the read crossbar (or
+                      the forward from WB), sets pending bits, forms Q;
                       ``chv_cnu`` forms ``rd_r_old``
 SC      scan          ``chv_cnu`` compares the lanes of each check on
                       ``sc_q`` and forms R_new and the new check state
@@ -85,8 +86,46 @@ consumer qualifies data with the stage valid from ``chv_bt``.
 
 The posterior loop is two cycles. A row that reads a variable in RD at cycle
 t writes it in WB at t + 2, and a dependent row can read it in RD at t + 2
-through the bypass. A dependent row directly behind its producer therefore
+through the forward. A dependent row directly behind its producer therefore
 stalls one cycle, which is the 2W term of IC.
+
+Same-row forward
+~~~~~~~~~~~~~~~~
+
+When the row in RD reads a variable that the row in WB writes in the same
+cycle, ``chv_vnu`` takes the new posterior ``sat8(Q + R_new)`` of that WB
+lane directly into the RD lane, through one select per RD lane, instead of
+the value in the bank. h(v) is forwarded with it when the WB lane is the
+variable's last occurrence. The write crossbar (lane to bank) only feeds the
+bank write, so the posterior loop from ``wb_q_reg`` and ``wb_r_new`` to
+``sc_q_reg`` passes a single 64-way select.
+
+The select of each RD lane (whether a WB lane holds its variable, and which
+one) is registered one cycle ahead, for the rows that the RD and WB registers
+will hold in the next cycle:
+
+==================  =================  ==========  ==========
+``pipe_adv_front``  ``pipe_adv_back``  RD row      WB row
+==================  =================  ==========  ==========
+1                   1                  DE row      SC row
+0 (stall)           1                  RD row      SC row
+0                   0 (hold)           RD row      WB row
+==================  =================  ==========  ==========
+
+The choice follows the loads of the stage registers (``de_valid`` and
+``sc_valid`` included), so the select always belongs to the lane registers
+of RD and WB. Next to the row and the active bit of each bank, every stage
+from RD to WB carries the lane that holds the bank (``*_bank_lane_reg``,
+encoded in DE from the bank selects). The bank number of each RD lane picks
+these three fields of the chosen WB row through a crossbar, and the lane
+takes the forward when that bank is active and its row equals the lane's
+row. This crossbar is smaller than a compare of every RD lane variable with
+every WB lane variable.
+
+The forward is used when WB holds a sweep row (``wb_valid & ~wb_parity``).
+``pipe_adv_back`` is left out because RD never advances while WB is held.
+Restored lanes take the snapshot. The row compare of each bank between RD
+and WB is kept for the pending stall only.
 
 Sweep boundary
 ~~~~~~~~~~~~~~
@@ -333,8 +372,10 @@ from ``job_start`` until the result is handed over and names the job that an
 abort of ``run_tag`` reaches. ``synd_release`` frees the job's syndrome
 buffer when decoding ends or when a job starts without decoding.
 
-The result is handed over with ``res_valid`` and ``res_ready``. ``chv_synd``
-sends the header and, when ``res_corr`` is set, ``ceil(code_n/64)`` words of
+``chv_bt`` offers the result with ``res_valid`` for one cycle, and ``chv_synd``
+takes it in that cycle. No ready is needed, because ``chv_bt`` leaves its
+send state only on ``result_done``, after the formatter's last beat, so the
+formatter is free whenever a result is offered. ``chv_synd`` sends the header and, when ``res_corr`` is set, ``ceil(code_n/64)`` words of
 the best array, then pulses ``result_done`` with the tag, status and error
 code in the cycle after the last beat is accepted. ``chv_regs_q`` pushes the
 completion record and counts. ``result_busy`` is high while a packet is
@@ -355,6 +396,45 @@ of its first row to the issue of its last row, plus one) and ``perf_slots``
 (the active slots of its rows). Rows and cycles of a sweep dropped at the end
 of a job are never reported.
 
+Check pass
+----------
+
+``chv_code_check`` runs the check pass with the edge-table read port to
+itself. It issues at most one row a cycle, forward from row 0 and, when the
+table passes, backward from row W - 1, through five register stages.
+
+======  ==================================================================
+Stage   Work
+======  ==================================================================
+A       table row at the memory output, descriptor walk over the check
+        seen bits (forward pass only)
+L       row registered, prefix sum of the weights, the checks that need no
+        pass state (weight, overflow, check range, variable range, bank)
+B       bank crossbar of the row's variables
+S       variable and layer seen bits read and set, totals, fault select in
+        the order of the fault table
+C       occurrence flags and descriptor starts written
+======  ==================================================================
+
+In the forward pass a row stays in A for one cycle per descriptor up to its
+last valid one. Each cycle reads the seen bit of one check index and sets
+it, so the ``M_MAX`` seen bits have one read port and one write port whatever
+``CPW`` is. While A holds a row, no row is issued, and the table memory keeps
+its read data because it is not read. Rows are walked in table order, one
+descriptor after the other, so the first seen bit found set is the first
+repeat in table order, including a repeat within the row. Its descriptor
+index travels with the row to S, where it ranks below the weight, overflow
+and range faults of the row and above its variable and layer faults.
+
+A fault found in S sets the result and drops the faulty row and every row
+behind it, so a failing table writes the flags of the rows before the fault
+only, and ``finish`` follows in the next cycle. The pass state is cleared in
+one cycle before the forward pass. The seen bits are flops and not a
+``chv_ram_1p`` store. At 2,048 bits the wrapper would give flops as well, but
+without that clear, so each commit would need a clear loop or a generation
+count. The commit time of the interface specification follows from these
+rules.
+
 Memories
 --------
 
@@ -370,6 +450,7 @@ snapshots         6 x 320 rows x 800 bits                       1P      chv_bt
 per-variable      64 banks x 64 rows x 19 bits, flops           --      chv_vnu
 syndromes         2 x 2048 bits, flops                          --      chv_synd
 hard decisions    2 x 4096 bits, flops                          --      chv_vnu
+check pass state  2 x 4096 + 2048 seen bits, flops              --      chv_code
 ================  ============================================  ======  ==========
 
 Memories sit behind ``chv_ram_1p`` and ``chv_ram_2p``. Both have a read
