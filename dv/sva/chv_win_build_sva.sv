@@ -269,6 +269,19 @@ module chv_win_build_sva (
       boundary_index
   )));
 
+  // cases the tests should reach
+  covers_held_beat :
+  cover property (m_axis_synd_tvalid && !m_axis_synd_tready && !dead);
+
+  covers_dead_packet :
+  cover property (packet && dead && take && m_axis_synd_tlast);
+
+  covers_load_beside_dead_packet :
+  cover property (build_start && build_ref_only && packet);
+
+  covers_bad_slot_skipped :
+  cover property (build_done && !load && !dead && reads < real_rounds * words);
+
 endmodule
 
 `default_nettype wire

@@ -229,6 +229,19 @@ module chv_win_commit_sva (
   flags_with_done :
   assert property (cmt_failed || cmt_final_sent |-> cmt_done);
 
+  // cases the tests should reach
+  covers_corrected_window :
+  cover property (packet_end && corrected);
+
+  covers_failed_window :
+  cover property (packet_end && failed && !header_only);
+
+  covers_header_only :
+  cover property (packet_end && header_only);
+
+  covers_held_beat :
+  cover property (m_axis_commit_tvalid && !m_axis_commit_tready);
+
 endmodule
 
 `default_nettype wire

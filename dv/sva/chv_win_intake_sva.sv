@@ -185,6 +185,19 @@ module chv_win_intake_sva (
   write_to_free_slot :
   assert property (ring_wr_en |-> in_use <= 32'(SLOTS));
 
+  // cases the tests should reach
+  covers_full_ring :
+  cover property (settled && !active && s_axis_round_tvalid && !s_axis_round_tready && !checking);
+
+  covers_short_round :
+  cover property (round_bad && $past(beat_now + 32'd1 < words));
+
+  covers_long_round :
+  cover property (round_bad && $past(beat_now + 32'd1 > words));
+
+  covers_dropped_round :
+  cover property (round_dropped);
+
 endmodule
 
 `default_nettype wire
