@@ -120,9 +120,9 @@ module chv_win_build (
   };
 
   // A dead packet's next beat is zero from the cycle job_dead rises, but the read pipeline stops a
-  // cycle later on dead_reg, because job_dead can come late in the cycle and the pipeline enables
-  // reach every previous and boundary bit. A reference load can run while a dead packet of the last
-  // stream is still presented, and is never stopped by it.
+  // cycle later on dead_reg, because job_dead comes late in the cycle from the result port. A
+  // reference load can run while a dead packet of the last stream is still presented, and is never
+  // stopped by it.
   wire dead_now = packet_reg && (dead_reg || job_dead);
   wire kill = packet_reg && dead_reg && !ref_only_reg;
 
@@ -136,7 +136,7 @@ module chv_win_build (
   wire emit = emit_live || emit_dead;
 
   // The packer takes a word whenever 64 bits are free without the beat that may leave in the same
-  // cycle, so the ring reads and the previous and boundary enables do not wait for tready.
+  // cycle, so the ring reads do not wait for tready.
   wire pack_accept = s2_valid_reg && (fill_reg <= 8'd128);
   wire [PACK_W-1:0] pack_in = {128'd0, s2_events_reg} << fill_reg;
   wire [PACK_W-1:0] pack_merged = pack_accept ? pack_reg | pack_in : pack_reg;
