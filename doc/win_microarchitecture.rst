@@ -170,7 +170,8 @@ Signal                From, to             Meaning
 ``build_tag``         seq, build           window tag
 ``build_ready``       build, seq           no packet or load in progress
 ``build_done``        build, seq           packet's last beat sent or load
-                                           finished
+                                           finished (the boundary is whole
+                                           from the next cycle)
 ``build_busy``        build, regs          a packet is in progress
 ``job_dead``          seq, build           level, combinational: complete the
                                            current packet with zero beats;
@@ -298,8 +299,9 @@ because ``cmt_done`` follows ``m_axis_commit_tready`` late in its cycle.
 In the ``cmt_req`` cycle a corrected window's update is XORed into the frame
 and the boundary is copied into the reference. The packet then sends the two
 header beats and the update beats (zeros for a failed window) from the update
-register, one a cycle, and the update register is cleared in the cycle of the
-last beat.
+register, one a cycle. The update register is cleared in the cycle after the
+last beat, so that ``m_axis_commit_tready`` does not reach every update bit,
+and neither a toggle nor a corrected commit can come in that cycle.
 
 Start check
 -----------
