@@ -227,14 +227,17 @@ module chv_win_seq (
   end
 
   // stale result of the job a stop aborted
-  wire                        stale_match = res_stale & (res_stale_tag == win_tag_reg);
+  // A stale packet ends the wait after a stop-abort only if it ended after cycle
+  // p, so that a rejection drained before the job was outstanding does not count.
+  wire stale_match = res_stale & (res_stale_tag == win_tag_reg) &
+      (state_reg == `CHV_WIN_STATE_STOP);
 
   // decision inputs, latched into the commit fields
-  reg                         decide;
-  reg                         decide_stop;
-  reg                         decide_empty;
-  reg                         decide_header;
-  reg  [`CHV_WIN_CAUSE_W-1:0] decide_cause;
+  reg decide;
+  reg decide_stop;
+  reg decide_empty;
+  reg decide_header;
+  reg [`CHV_WIN_CAUSE_W-1:0] decide_cause;
 
   always @* begin
     decide = 1'b0;
