@@ -226,7 +226,6 @@ module chv_win_seq (
     end
   end
 
-  // stale result of the job a stop aborted
   // A stale packet ends the wait after a stop-abort only if it ended after cycle
   // p, so that a rejection drained before the job was outstanding does not count.
   wire stale_match = res_stale & (res_stale_tag == win_tag_reg) &
