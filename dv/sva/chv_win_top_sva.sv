@@ -147,6 +147,35 @@ module chv_win_top_sva (
     end
   end
 
+  // packets owed to the decoder, one per OKAY submit, sent in window order
+  logic [7:0] owed_tags                                                    [8];
+  logic [2:0] owed_read;
+  logic [2:0] owed_write;
+  logic [3:0] owed_count;
+  logic       synd_shown;
+
+  // a packet's first beat when it is first presented
+  wire        synd_new = m_axis_synd_tvalid && !synd_inside && !synd_shown;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owed_read  <= 3'd0;
+      owed_write <= 3'd0;
+      owed_count <= 4'd0;
+      synd_shown <= 1'b0;
+    end else begin
+      synd_shown <= m_axis_synd_tvalid && !synd_take;
+      if (b_take && !write_abort && m_axil_bresp == 2'b00) begin
+        owed_tags[owed_write] <= window_tag;
+        owed_write <= owed_write + 3'd1;
+      end
+      if (synd_new) begin
+        owed_read <= owed_read + 3'd1;
+      end
+      owed_count <= owed_count + 4'(b_take && !write_abort && m_axil_bresp == 2'b00) - 4'(synd_new);
+    end
+  end
+
   // the window's result, from the submit's response to the decision
   logic job_submitted;
   logic [63:0] since_submit;
@@ -372,12 +401,11 @@ module chv_win_top_sva (
   abort_tag :
   assert property (aw_take && abort_addr |-> m_axil_wdata == 32'(window_tag));
 
-  synd_tag :
-  assert property (settled && m_axis_synd_tvalid && !synd_inside && ($past(
-      !m_axis_synd_tvalid
-  ) || $past(
-      synd_take && m_axis_synd_tlast
-  )) |-> m_axis_synd_tuser[7:0] == window_tag);
+  synd_in_window_order :
+  assert property (synd_new |-> owed_count != 0 && m_axis_synd_tuser[7:0] == owed_tags[owed_read]);
+
+  synd_owed_bounded :
+  assert property (owed_count <= 4'd4);
 
   commit_tag :
   assert property (m_axis_commit_tvalid && !commit_inside |->
