@@ -189,9 +189,10 @@ module chv_win_top_sva (
   logic result_follows;
   logic [31:0] extra_bits;
   logic [31:0] pending;
+  wire new_submit = aw_take && submit_addr;
 
   wire res_first = s_axis_res_tvalid && !res_inside;
-  wire presents = job_submitted && !result_seen && res_first && s_axis_res_tuser == window_tag;
+  wire presents = job_submitted && !new_submit && !result_seen && res_first && s_axis_res_tuser == window_tag;
   wire abort_starts = m_axil_awvalid && !aw_done && abort_addr && $rose(m_axil_awvalid);
   wire [31:0] correction_beats = (32'(cfg_vars) + 32'd63) / 32'd64;
 
@@ -268,7 +269,7 @@ module chv_win_top_sva (
       if (early_wait) begin
         pending <= pending + 32'd1;
       end
-      if (synd_take && m_axis_synd_tuser[7:0] == window_tag && job_submitted) begin
+      if (synd_take && m_axis_synd_tuser[7:0] == window_tag && job_submitted && !new_submit) begin
         own_beat_sent <= 1'b1;
         own_beats <= own_beats + 32'd1;
         if (!own_beat_sent) begin
@@ -359,7 +360,7 @@ module chv_win_top_sva (
   wire [63:0] excluded_in_span = excluded_total + 64'(excluded) + 64'(early_wait) - span_excluded;
   wire [63:0] manager_cycles = span - excluded_in_span;
   wire [63:0] older_beats = synd_total + 64'(synd_take) - span_synd - 64'(own_beats) -
-      64'(synd_take && m_axis_synd_tuser[7:0] == window_tag && job_submitted);
+      64'(synd_take && m_axis_synd_tuser[7:0] == window_tag && job_submitted && !new_submit);
   wire [63:0] round_beats = (64'(cfg_m) + 64'd63) / 64'd64;
   wire [63:0] frame_beats = (64'(cfg_n) + 64'd63) / 64'd64;
   wire [63:0] bound = 64'(span_w) * round_beats + 64'(correction_beats) + frame_beats +
