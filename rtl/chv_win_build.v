@@ -14,6 +14,7 @@ module chv_win_build (
     input  wire [   `CHV_WIN_W_W-1:0] build_capture,
     input  wire                       build_ref_only,
     input  wire [ `CHV_WIN_TAG_W-1:0] build_tag,
+    input  wire [`CHV_WIN_BITS_W-1:0] build_bits,
     output wire                       build_ready,
     output wire                       build_done,
     output wire                       build_busy,
@@ -111,8 +112,7 @@ module chv_win_build (
   // packet geometry at the start
   wire [M_W-1:0] m_less = cfg_m - 1'b1;
   wire [WORD_W-1:0] start_word_last = m_less[WORD_W+5:6];
-  wire [BITS_W-1:0] start_bits = cfg_w * cfg_m;
-  wire [BITS_W-1:0] start_bits_less = start_bits - 1'b1;
+  wire [BITS_W-1:0] start_bits_less = build_bits - 1'b1;
   wire [BEAT_W-1:0] start_beat_last = start_bits_less[BEAT_W+5:6];
   wire tail_full = (cfg_m[5:0] == 6'd0);
   wire unused_geometry = ^{
@@ -180,7 +180,7 @@ module chv_win_build (
       packet_reg    <= 1'b1;
       dead_reg      <= job_dead;
       tag_reg       <= build_tag;
-      bits_reg      <= start_bits;
+      bits_reg      <= build_bits;
       beat_last_reg <= start_beat_last;
     end else begin
       if (dead_now) begin

@@ -15,6 +15,7 @@ module chv_win_build_sva (
     input wire [   `CHV_WIN_W_W-1:0] build_capture,
     input wire                       build_ref_only,
     input wire [ `CHV_WIN_TAG_W-1:0] build_tag,
+    input wire [`CHV_WIN_BITS_W-1:0] build_bits,
     input wire                       build_ready,
     input wire                       build_done,
     input wire                       build_busy,
@@ -112,8 +113,8 @@ module chv_win_build_sva (
       packet <= 1'b1;
       dead <= job_dead;
       tag <= build_tag;
-      bits <= 32'(cfg_w) * 32'(cfg_m);
-      beats <= (32'(cfg_w) * 32'(cfg_m) + 32'd63) / 32'd64;
+      bits <= 32'(build_bits);
+      beats <= (32'(build_bits) + 32'd63) / 32'd64;
       beats_sent <= 32'd0;
     end else begin
       if (dead_now) begin
@@ -164,6 +165,10 @@ module chv_win_build_sva (
       end
     end
   end
+
+  // a packet whose job is alive belongs to the running stream, so its bit count is W m of the settings
+  bits_of_live_packet :
+  assert property (packet_start && !job_dead |-> 32'(build_bits) == 32'(cfg_w) * 32'(cfg_m));
 
   // start and done. A reference load may start while a dead packet is still presented.
   start_when_ready :

@@ -191,7 +191,7 @@ module chv_win_commit_sva (
   assert property (settled |-> update_reg == update_model);
 
   update_cleared_after_packet :
-  assert property (packet_end |=> !update_toggle |=> update_reg == '0);
+  assert property (packet_end ##1 !update_toggle |=> update_reg == '0);
 
   no_commit_before_clear :
   assert property (packet_end |=> !(cmt_req && cmt_corrected) && !update_toggle);
