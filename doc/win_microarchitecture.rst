@@ -168,6 +168,9 @@ Signal                From, to             Meaning
 ``build_ref_only``    seq, build           reference load: read round 0 into
                                            the boundary, send nothing
 ``build_tag``         seq, build           window tag
+``build_bits``        seq, build           W m of the packet (``BITS_W``), for
+                                           ``TUSER`` and the beat count; a
+                                           parked packet keeps its own
 ``build_ready``       build, seq           no packet or load in progress
 ``build_done``        build, seq           packet's last beat sent or load
                                            finished (the boundary is whole

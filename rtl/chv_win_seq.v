@@ -5,6 +5,7 @@ module chv_win_seq (
     input wire rst_n,
 
     // settings and stream control
+    input  wire [      `CHV_WIN_M_W-1:0] cfg_m,
     input  wire [      `CHV_WIN_W_W-1:0] cfg_w,
     input  wire [      `CHV_WIN_W_W-1:0] cfg_c,
     input  wire                          cfg_ref_mode,
@@ -36,6 +37,7 @@ module chv_win_seq (
     output wire [   `CHV_WIN_W_W-1:0] build_capture,
     output wire                       build_ref_only,
     output wire [ `CHV_WIN_TAG_W-1:0] build_tag,
+    output wire [`CHV_WIN_BITS_W-1:0] build_bits,
     input  wire                       build_ready,
     input  wire                       build_done,
     output wire                       job_dead,
@@ -86,6 +88,7 @@ module chv_win_seq (
   localparam TIMER_W = `CHV_WIN_TIMEOUT_W + 8;
   // Three parked tags and the latest window's own packet make the four packets
   // that may wait behind a presented one.
+  localparam BITS_W = `CHV_WIN_BITS_W;
   localparam HELD = 4;
   localparam HELD_W = 2;
   localparam HELD_LIMIT = 3;
@@ -121,6 +124,8 @@ module chv_win_seq (
   reg [W_W-1:0] win_real_reg;
   reg win_final_reg;
   reg [TAG_W-1:0] win_tag_reg;
+  reg [BITS_W-1:0] win_bits_reg;
+  reg [BITS_W-1:0] stream_bits_reg;
   reg win_first_reg;
   reg win_bad_reg;
   reg header_taken_reg;
@@ -129,6 +134,7 @@ module chv_win_seq (
 
   // tags of dead packets that wait behind a presented one
   reg [HELD*TAG_W-1:0] held_tags_reg;
+  reg [HELD*BITS_W-1:0] held_bits_reg;
   reg [HELD_W-1:0] held_read_reg;
   reg [HELD_W-1:0] held_write_reg;
   reg [HELD_W:0] held_count_reg;
@@ -147,6 +153,7 @@ module chv_win_seq (
   reg [W_W-1:0] build_capture_reg;
   reg build_ref_only_reg;
   reg [TAG_W-1:0] build_tag_reg;
+  reg [BITS_W-1:0] build_bits_reg;
   reg ref_load_reg;
   reg cmt_req_reg;
   reg cmt_header_only_reg;
@@ -201,6 +208,7 @@ module chv_win_seq (
   wire packet_start = packet_pending_reg & ~held_any & build_free;
   wire held_push = form & packet_pending_reg & ~packet_start;
   wire [TAG_W-1:0] held_head = held_tags_reg[held_read_reg*TAG_W+:TAG_W];
+  wire [BITS_W-1:0] held_head_bits = held_bits_reg[held_read_reg*BITS_W+:BITS_W];
 
   // timer, hit in cycle s + 256 T where s is the response cycle before sub_done
   wire [TIMER_W-1:0] timer_last = {cfg_timeout, 8'h00} - 1'b1;
@@ -493,7 +501,8 @@ module chv_win_seq (
 
   always @(posedge clk) begin
     if (held_push) begin
-      held_tags_reg[held_write_reg*TAG_W+:TAG_W] <= win_tag_reg;
+      held_tags_reg[held_write_reg*TAG_W+:TAG_W]   <= win_tag_reg;
+      held_bits_reg[held_write_reg*BITS_W+:BITS_W] <= win_bits_reg;
     end
   end
 
@@ -505,15 +514,20 @@ module chv_win_seq (
       win_real_reg <= {W_W{1'b0}};
       win_final_reg <= 1'b0;
       win_tag_reg <= {TAG_W{1'b0}};
+      win_bits_reg <= {BITS_W{1'b0}};
+      stream_bits_reg <= {BITS_W{1'b0}};
       win_first_reg <= 1'b0;
       win_bad_reg <= 1'b0;
     end else begin
+      // W m of the stream, for the packet's bit count even after the settings change
+      stream_bits_reg <= cfg_w * cfg_m;
       if (form) begin
         win_slot_reg <= t0_reg[SLOT_W-1:0];
         win_commit_reg <= final_window ? final_count : cfg_c;
         win_real_reg <= final_window ? final_count : cfg_w;
         win_final_reg <= final_window;
         win_tag_reg <= counter_reg;
+        win_bits_reg <= stream_bits_reg;
         win_first_reg <= first_window_reg;
       end
       if (phase_reg == PH_SUBMIT) begin
@@ -544,14 +558,17 @@ module chv_win_seq (
       build_capture_reg <= {W_W{1'b0}};
       build_ref_only_reg <= 1'b0;
       build_tag_reg <= {TAG_W{1'b0}};
+      build_bits_reg <= {BITS_W{1'b0}};
     end else if (ref_start) begin
       build_slot_reg <= t0_reg[SLOT_W-1:0];
       build_real_reg <= {{(W_W - 1) {1'b0}}, 1'b1};
       build_capture_reg <= {W_W{1'b0}};
       build_ref_only_reg <= 1'b1;
       build_tag_reg <= counter_reg;
+      build_bits_reg <= stream_bits_reg;
     end else if (held_start) begin
       build_tag_reg <= held_head;
+      build_bits_reg <= held_head_bits;
       build_ref_only_reg <= 1'b0;
     end else if (packet_start) begin
       build_slot_reg <= win_slot_reg;
@@ -559,6 +576,7 @@ module chv_win_seq (
       build_capture_reg <= win_commit_reg - 1'b1;
       build_ref_only_reg <= 1'b0;
       build_tag_reg <= win_tag_reg;
+      build_bits_reg <= win_bits_reg;
     end
   end
 
@@ -629,6 +647,7 @@ module chv_win_seq (
   assign build_capture = build_capture_reg;
   assign build_ref_only = build_ref_only_reg;
   assign build_tag = build_tag_reg;
+  assign build_bits = build_bits_reg;
   // a job is dead from the cycle of its header, timeout or stop, so that the build
   // sends no ring data in the beat it presents next
   assign job_dead = ~build_current_reg | cur_dead_reg | header_accept | timeout_now |

@@ -114,6 +114,7 @@ module chv_win_top (
   wire [`CHV_WIN_W_W-1:0] build_capture;
   wire build_ref_only;
   wire [`CHV_WIN_TAG_W-1:0] build_tag;
+  wire [`CHV_WIN_BITS_W-1:0] build_bits;
   wire build_ready;
   wire build_done;
   wire build_busy;
@@ -299,6 +300,7 @@ module chv_win_top (
   chv_win_seq u_seq (
       .clk(clk),
       .rst_n(rst_n),
+      .cfg_m(cfg_m),
       .cfg_w(cfg_w),
       .cfg_c(cfg_c),
       .cfg_ref_mode(cfg_ref_mode),
@@ -323,6 +325,7 @@ module chv_win_top (
       .build_real(build_real),
       .build_capture(build_capture),
       .build_ref_only(build_ref_only),
+      .build_bits(build_bits),
       .build_tag(build_tag),
       .build_ready(build_ready),
       .build_done(build_done),
@@ -394,6 +397,7 @@ module chv_win_top (
       .build_real(build_real),
       .build_capture(build_capture),
       .build_ref_only(build_ref_only),
+      .build_bits(build_bits),
       .build_tag(build_tag),
       .build_ready(build_ready),
       .build_done(build_done),
