@@ -434,6 +434,19 @@ three faults of the walk planted on copies: the repeat index taken from the
 current descriptor, a seen bit set only in the last cycle of a row, and a
 repeat flag that is not kept over the walk.
 
+Each run ends with eleven directed tables, whose fault and commit time were
+worked out by hand from the interface specification and are compared apart
+from the model: the smallest table, a single idle row, a first repeat inside
+a row with two descriptors behind it, a repeat behind an idle row, a repeat
+with a weight fault later in its row, a range fault in the row before a
+repeat, a repeat with a variable range fault in its row, a repeat in the last
+descriptor of a full row, the largest table (``M_MAX`` checks in full rows
+after ``W_MAX - M_MAX / CPW`` idle rows) with and without a repeat in its last
+descriptor, and a small table committed after a reset within the largest one.
+The random tables alone missed two faults planted on copies in some runs of
+the test list: a repeat index that follows the walk past the first repeat,
+and a repeat ranked below the variable and bank faults of its row.
+
 Tests
 -----
 

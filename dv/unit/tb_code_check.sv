@@ -625,6 +625,125 @@ module tb_code_check;
     repeat ($urandom_range(2)) tick();
   endtask
 
+  // directed tables, each row its own layer and checks of weight 1 in banks 0, 1, 2 and so on
+  int directed_cases = 0;
+
+  task automatic clear_table(int w);
+    for (int r = 0; r < w; r++) begin
+      layer_end[r] = 1;
+      for (int d = 0; d < CPW; d++) begin
+        desc_valid[r*CPW+d]  = 0;
+        desc_weight[r*CPW+d] = 0;
+        desc_check[r*CPW+d]  = 0;
+      end
+      for (int j = 0; j < LANES; j++) slot_value[r*LANES+j] = 0;
+    end
+  endtask
+
+  task automatic put_check(int r, int d, int check);
+    desc_valid[r*CPW+d]  = 1;
+    desc_weight[r*CPW+d] = 1;
+    desc_check[r*CPW+d]  = check;
+    slot_value[r*LANES+d] = d;
+  endtask
+
+  // the fault and the length of the pass are worked out by hand from the interface
+  // specification, apart from the model
+  task automatic directed(string what, int n, int m, int w, byte code, int r, int index, int cycles);
+    run_commit(n, m, w, 0);
+    directed_cases++;
+    if (exp_code != code || (code != ERR_NONE && (exp_row != r || exp_index != index))) begin
+      $error("%s: model gives %h row %0d index %0d, worked out %h row %0d index %0d", what, exp_code,
+             exp_row, exp_index, code, r, index);
+      errors++;
+    end
+    if (finish_cycle != cycles) begin
+      $error("%s: pass of %0d cycles, worked out %0d", what, finish_cycle, cycles);
+      errors++;
+    end
+  endtask
+
+  task automatic run_directed();
+    int rows;
+    int idle;
+
+    // smallest table, and a single idle row
+    clear_table(1);
+    put_check(0, 0, 0);
+    directed("smallest table", 1, 1, 1, ERR_NONE, 0, 0, 1 + 1 + 13);
+    clear_table(1);
+    directed("one idle row", 1, 1, 1, ERR_CHECK_MISSING, 0, 0, 1 + 7);
+
+    // first repeat inside row 0 with two descriptors behind it, one a repeat too, and a later
+    // row that repeats as well
+    clear_table(3);
+    put_check(0, 0, 0);
+    put_check(0, 1, 0);
+    put_check(0, 2, 1);
+    put_check(0, 3, 1);
+    put_check(2, 0, 0);
+    directed("repeat inside a row", LANES, 3, 3, ERR_CHECK_REPEAT, 0, 1, 4 + 6);
+
+    // repeat of row 0 in row 2 behind an idle row
+    clear_table(3);
+    put_check(0, 0, 0);
+    put_check(0, 1, 1);
+    put_check(2, 0, 2);
+    put_check(2, 1, 0);
+    directed("repeat across an idle row", LANES, 3, 3, ERR_CHECK_REPEAT, 2, 1, 2 + 1 + 2 + 6);
+
+    // a weight fault after the repeat in the same row comes first
+    clear_table(2);
+    put_check(0, 0, 0);
+    put_check(1, 0, 1);
+    put_check(1, 1, 0);
+    put_check(1, 2, 2);
+    desc_weight[1*CPW+2] = 0;
+    directed("repeat and weight fault in one row", LANES, 3, 2, ERR_WEIGHT, 1, 2, 1 + 3 + 6);
+
+    // a range fault in an earlier row comes first
+    clear_table(3);
+    put_check(0, 0, 0);
+    put_check(1, 0, 7);
+    put_check(2, 0, 0);
+    directed("range fault before a repeat", LANES, 2, 3, ERR_CHECK_RANGE, 1, 0, 1 + 1 + 6);
+
+    // a repeat ranks above a variable range fault of its row
+    clear_table(2);
+    put_check(0, 0, 0);
+    put_check(1, 0, 1);
+    put_check(1, 1, 0);
+    slot_value[1*LANES+0] = LANES;
+    directed("repeat and variable fault in one row", LANES, 2, 2, ERR_CHECK_REPEAT, 1, 1, 1 + 2 + 6);
+
+    // repeat in the last descriptor of a full row
+    clear_table(1);
+    for (int d = 0; d < CPW - 1; d++) put_check(0, d, d);
+    put_check(0, CPW - 1, 0);
+    directed("repeat in the last descriptor", LANES, CPW - 1, 1, ERR_CHECK_REPEAT, 0, CPW - 1, CPW + 6);
+
+    // largest table, idle rows first and every check after them, and the same with the last
+    // descriptor a repeat
+    rows = M_MAX / CPW;
+    idle = W_MAX - rows;
+    clear_table(W_MAX);
+    for (int r = 0; r < rows; r++) begin
+      for (int d = 0; d < CPW; d++) put_check(idle + r, d, r * CPW + d);
+    end
+    directed("largest table", LANES, M_MAX, W_MAX, ERR_NONE, 0, 0, M_MAX + idle + W_MAX + 13);
+    desc_check[(W_MAX-1)*CPW+CPW-1] = 0;
+    directed("largest table with a repeat", LANES, M_MAX, W_MAX, ERR_CHECK_REPEAT, W_MAX - 1, CPW - 1,
+             M_MAX + idle + 6);
+
+    // a reset inside the pass leaves no seen bit behind
+    desc_check[(W_MAX-1)*CPW+CPW-1] = M_MAX - 1;
+    run_commit(LANES, M_MAX, W_MAX, 1);
+    clear_table(2);
+    put_check(0, 0, 1);
+    put_check(1, 0, 0);
+    directed("commit after a reset", LANES, 2, 2, ERR_NONE, 0, 0, 1 + 1 + 2 + 13);
+  endtask
+
   byte row_kinds[] = '{ERR_WEIGHT, ERR_ROW_OVERFLOW, ERR_CHECK_RANGE, ERR_CHECK_REPEAT, ERR_VAR_RANGE,
                        ERR_BANK_CONFLICT, ERR_LAYER_REPEAT, ERR_NONE};
 
@@ -685,6 +804,8 @@ module tb_code_check;
       endcase
     end
 
+    run_directed();
+
     foreach (all_codes[k]) begin
       if (!codes_seen.exists(all_codes[k])) begin
         $error("stimulus gave no commit with code %h", all_codes[k]);
@@ -698,6 +819,7 @@ module tb_code_check;
     end
 
     foreach (codes_seen[code]) $display("code %h: %0d commits", code, codes_seen[code]);
+    $display("directed tables %0d", directed_cases);
     $display("commits checked %0d, row faults in the last %0d rows %0d, earlier %0d, resets in a commit %0d",
              commits, TAIL_ROWS, late_faults, early_faults, resets);
     if (errors == 0 && commits != 0) $display("TEST PASSED");
