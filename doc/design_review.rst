@@ -780,3 +780,190 @@ reset cycle was still written, which the specification forbids.
      - The introduction of the interface specification and the README's
        post-processor section state the source, and the first line of each
        case file names the scaled posteriors used.
+
+Review of the same-row forward and the descriptor walk
+------------------------------------------------------
+
+The same-row forward of ``chv_vnu`` (merge ``fca9aad``) and the descriptor
+walk of the check pass with the result handover without ``res_ready``
+(merge ``74ba889``) were reviewed after they were merged, by a reviewer who
+had no part in them. The reviewer read both changes against ``510f29f``,
+``chv_vnu_bank``, ``chv_bt_pipe``, the table memory of ``chv_code``, the
+Same-row forward and Check pass sections of the microarchitecture, the
+Loading the code section of the interface specification, ``tb_vnu``,
+``tb_code_check`` and their checkers, and worked the cases below through
+the RTL. ``tb_vnu`` and ``tb_code_check`` (four runs each), and
+``back_to_back``, ``layer_hazard``, ``late_flip_r1``, ``random_plain``,
+``search_reset_restore``, ``errors_basic``, ``commit_rules`` and
+``worst_packing`` (30 runs over both builds) passed on ``fca9aad``. Eight
+faults were planted on copies of ``rtl/`` to see which cases the tests
+reach. The review found no RTL defect. Two faults of the walk escaped the
+random tables of ``tb_code_check`` in some runs, and directed tables were
+added for them. With the directed tables the four runs of ``tb_code_check``
+pass in the team simulator and in Verilator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 8 32 23
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - B1
+     - Select of the forward under every advance pattern. With both
+       enables high RD takes the DE row and WB the SC row, under an RD
+       stall RD keeps its row while WB takes the SC row, and under a hold
+       both keep theirs, also when RD is stalled behind the hold. The next
+       rows are chosen by ``rd_load`` and ``wb_load``, the enables of the
+       stage registers themselves, so ``rd_forward_hit_reg`` in cycle t
+       equals the row compare of the RD and WB bank fields in cycle t, which
+       the bypass of ``510f29f`` used. A bubble into WB or RD leaves the
+       select on stale rows, but then ``wb_valid`` is low and the forward is
+       off, or ``rd_valid`` is low and the row is discarded. ``rd_stall`` is unchanged, so no
+       stall and no latency were added, and the posterior, h and Q are the
+       same bit for bit.
+     - none
+     - The select is that of the bypass, registered one cycle early.
+       Planted on copies, a WB choice that ignores an RD stall and an RD
+       choice on ``pipe_adv_back`` instead of ``rd_load`` failed all four
+       runs of ``tb_vnu`` at ``forward_select_a`` and at ``sc_q``. A WB
+       choice without ``sc_valid`` passed them and is equivalent, for the
+       reason above.
+     - ``tb_vnu`` (the seven directed forward patterns, each required, and
+       the random jobs), ``forward_select_a`` in ``chv_vnu_sva``
+   * - B2
+     - Variables that repeat across the forward. When rows k, k + 1 and
+       k + 2 of different layers all hold v, row k + 1 takes v from row k
+       in WB and sets the pending bit again, and row k + 2 stalls until row
+       k + 1 is in WB. A row that reads v therefore never advances while
+       the SC row holds v, so the forward always carries the newest write.
+       Back-to-back rows of one layer can share a bank but never a
+       variable, and the lane's row compare keeps them apart, as rows 5 and
+       6 of the directed job of ``tb_vnu`` do for bank 5.
+     - none
+     - The pending rules are unchanged.
+     - ``tb_vnu``, ``layer_hazard``, ``back_to_back``, ``random_plain``
+   * - B3
+     - h(v) through the forward. The RD lane takes the sign of the new
+       posterior as its previous hard decision only when the WB lane is the
+       variable's last occurrence, and the stored h otherwise, as the bank
+       select did before.
+     - none
+     - A copy that forwards h from every WB lane failed all four runs of
+       ``tb_vnu`` at ``pa_prev_hd``.
+     - ``tb_vnu`` (pattern "h at a last occurrence"), ``late_flip_r1``
+   * - B4
+     - First row of a sweep. Its row is held in WB until the decision, and
+       the row behind it in RD (with W = 1 the same row of the next sweep)
+       takes the held row's new posterior in the release cycle, when both
+       advance on one edge. ``pipe_adv_back`` is left out of the forward
+       safely, because RD never advances during a hold. A decision that
+       ends the job keeps the hold and drops both rows.
+     - none
+     - Same behaviour as the bypass.
+     - ``tb_vnu`` (patterns through a hold, stall then hold, hold then
+       stall, one-row tables), ``back_to_back``
+   * - B5
+     - Restores and forced priors. A restored lane takes the snapshot in
+       place of the forward, and a forced lane applies its step to the
+       forwarded posterior, in the order of ``510f29f``. A restored lane is
+       a first occurrence in the first sweep of a run, which starts behind
+       a dropped pipeline, so no WB row can hold its variable and the order
+       is never exercised at the top level. ``tb_vnu`` forces variables in
+       any sweep, so forced lanes meet the forward there.
+     - none
+     - The order is kept although no case reaches it for restores.
+     - ``restored_from_snapshot_a`` in ``chv_vnu_sva`` and
+       ``search_reset_restore`` for restores, the forced counts of
+       ``tb_vnu``
+   * - B6
+     - Reset and unknown start. ``rd_forward_hit_reg`` and
+       ``rd_forward_lane_reg`` are not reset, like the other stage data.
+       Every row passes RD before it reaches WB, so whenever ``wb_valid`` is
+       set the select was computed from loaded registers.
+     - none
+     - Nothing relies on an initial value.
+     - ``back_to_back`` and ``search_reset_restore`` with a random start
+   * - K1
+     - Commit time, recomputed from the RTL. With ``start`` in cycle s the
+       pass is in ``PASS_DIMS`` at s + 1 and issues row 0 at s + 2. Row r
+       is in stage A from s + 3 + F(r - 1) to s + 2 + F(r) and in S at
+       s + 5 + F(r), so a row fault ends the pass at s + 6 + F(r). After the
+       last forward row the pass drains by s + 7 + F, where the totals are
+       decided, and a passing table issues W backward rows and drains by
+       s + 13 + F + W. The durations are those of the interface
+       specification. Eleven tables were worked by hand, among them the
+       smallest table (15 cycles), a single idle row (8), and the largest
+       table of ``M_MAX`` checks in full rows after ``W_MAX - M_MAX / CPW``
+       idle rows (1,421 cycles in the small build and 2,573 in the large
+       build, against the bounds of 1,548 and 2,700), and the same table
+       with a repeat in its last descriptor (902 and 2,246). A row fault
+       stays within the bound, because the rows before it hold at most M
+       descriptors and r idle rows.
+     - none
+     - The RTL, the specification and both testbenches agree.
+     - ``tb_code_check`` (commit time of every commit, directed tables
+       compared with the hand-worked times), ``commit_rules`` (commit
+       interrupt T + 3 cycles after the commit write)
+   * - K2
+     - First repeat inside one row and across rows. The seen bit of a
+       descriptor is read in its own cycle and set at its end, so a later
+       descriptor of the same row and every later row see it. The repeat
+       index is frozen at the first repeat. A copy whose index follows
+       the walk past the first repeat passed small seed 1 of the test
+       list, because its random tables seldom hold a repeat with two
+       descriptors behind it.
+     - low
+     - Directed tables put the first repeat inside a row with two
+       descriptors behind it, behind an idle row, and in the last
+       descriptor of a full row. The copy now fails all four runs.
+     - ``tb_code_check`` (directed tables)
+   * - K3
+     - Repeat ranked with other faults. A weight fault later in the row of
+       a repeat comes first, as does a range fault in an earlier row, and a
+       repeat ranks above a variable range fault of its own row. A copy that
+       ranks the repeat below the variable and bank faults passed three of
+       the four runs of the test list, since two faults in one row are
+       rare in the random tables.
+     - low
+     - One directed table for each of the three orders. The copy now
+       fails all four runs, as do copies that set a seen bit only while a
+       row is held and that walk one descriptor past the last valid one.
+     - ``tb_code_check`` (directed tables)
+   * - K4
+     - Table write or read during the walk. A held row relies on the table
+       memory keeping its read data. The memory is enabled by a table
+       write, which is refused while the code is checking, by a check read,
+       which is not issued while A holds, and by a sweep read, which cannot
+       occur while a check pass runs. A write in the cycle of the commit
+       request lands before the first read at s + 2.
+     - none
+     - The memory is idle during every hold. No checker states this
+       directly, but ``table_write_free`` and ``sweep_read_alone`` imply
+       it.
+     - ``commit_rules`` (table write during the check pass answered with
+       ``SLVERR``, jobs decoded after the commit), ``table_write_free`` and
+       ``sweep_read_alone`` in ``chv_code_sva``
+   * - K5
+     - Reset during a commit, idle rows and W = 1. A reset clears the walk
+       registers and the stage valids, and the seen bits are cleared in
+       ``PASS_DIMS`` before any row reads them, so a commit after a cut
+       one sees no repeat from it. An idle row takes one cycle and reads
+       no seen bit.
+     - none
+     - Nothing is left from the cut commit.
+     - ``tb_code_check`` (resets within random commits, a commit after a
+       reset within the largest table, one-row tables)
+   * - K6
+     - Handover without ``res_ready``. Only ``chv_bt`` offers a result, in
+       ``ST_RESULT``, and the formatter is busy only from that offer to the
+       last beat. ``chv_bt`` leaves ``ST_SEND`` on ``result_done``, one
+       cycle after the last beat, when ``busy_reg`` is already clear, and
+       reaches ``ST_RESULT`` again only through a new job start, so the
+       formatter is free at every offer.
+     - none
+     - The removed arm was unreachable.
+     - ``no_handover_while_busy`` in ``chv_synd_sva``,
+       ``res_valid_one_cycle`` in ``chv_bt_sva``, every top-level test
