@@ -967,3 +967,89 @@ pass in the team simulator and in Verilator.
      - The removed arm was unreachable.
      - ``no_handover_while_busy`` in ``chv_synd_sva``,
        ``res_valid_one_cycle`` in ``chv_bt_sva``, every top-level test
+
+Sliding-window manager
+----------------------
+
+The manager's architecture was reviewed before its design by a reviewer who
+had no part in it and was given the requirements, the plan and the decoder's
+job interface. Each finding below was checked against the plan, fixed in the
+architecture and carried into the manager's interface specification. The
+tests are those of the manager's testbench (kind ``win`` in
+``dv/tests/testlist.txt``), run in both builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 8 32 23
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - WM1
+     - Window 0's job is rejected at submit, so its packet stays presented
+       after beat 0. The rejected result commits a zero update and frees
+       slot t0, the intake refills it with round t0 + 64, and the next
+       submit lets the decoder drain the held packet, whose remaining beats
+       were built from the refilled slot and whose boundary capture
+       overwrote the reference. After a stop and a start the window numbers
+       restarted and the held packet (tag 0) paired with the new stream's
+       job 0.
+     - high
+     - The boundary has its own register and the reference changes only
+       at a commit. Once a window's job is dead, the rest of its packet is
+       sent as zero beats with no ring read and no capture. The window
+       counter runs on across streams and is cleared only by reset. Every
+       submit that gets ``OKAY`` is followed by its packet in window order.
+     - ``wm1`` (rejected submit with the ring full and the intake stalled,
+       further windows, a stop and a start, every packet against the model,
+       the drained packet counted by the responder), ``random``
+   * - WM2
+     - W = 3, C = 1, a data error on qubit q in round 5, and window 5 times
+       out. The build had already set the reference to raw(5), so window 6
+       saw no trace of q and the frame lacked q to the end of the stream. A
+       submit error left the reference unchanged, so two kinds of failure
+       behaved differently.
+     - medium
+     - A failed window of any kind commits a zero update and leaves the
+       reference unchanged, so the next window's first round holds the
+       failed rounds' events folded into one round.
+     - ``wm2`` (timeout, rejected, no-correction, wrong-length and
+       submit-error windows with a known data error in the failed rounds;
+       the frame holds it after the next window)
+   * - WM3
+     - With the first round as the reference, a measurement error on a
+       check that lies in a row dependency of H leaves an event at window
+       1's lower edge that no set of data columns explains. The decoder
+       explains it with three measurement errors, commits the boundary bit,
+       and the false event moves into every later window.
+     - medium
+     - The window matrix gives round 0 one single-check column per check
+       (a measurement error before the window, kind none in the map).
+     - ``wm3`` (a measurement error at the first round and at a commit
+       boundary, both reference modes), the system test
+   * - WM4
+     - The manager is reset while a packet is half sent and the decoder is
+       not. The next stream's packet is appended to the old one, the old
+       job is rejected, the new one never gets its syndrome and, with the
+       timeout off, the pair hangs. A reset of the decoder alone makes a
+       stop wait for a result that never comes.
+     - medium
+     - The manager and the decoder share one reset. The result timeout
+       cannot be turned off, and a stop waits at most that long. The
+       specification says what a reset of either alone can do.
+     - ``wm4`` (reset in mid-packet and in mid-result, then a new stream
+       against the model; a responder that never answers, with a stop and
+       with traffic), ``resets``
+   * - WM5
+     - m = 72 and W = 3 take 6 ring reads for 4 syndrome beats, m = 136 and
+       W = 15 take 45 reads for 32 beats, and the commit header needs 94
+       bits. A bound built on ``ceil(W m / 64)`` reads and a one-beat
+       header fails.
+     - low
+     - The bound counts ``W ceil(m / 64)`` read cycles and a two-beat
+       commit header.
+     - ``wm5`` (m just above a multiple of 64 at the build's limits), the
+       cycle bound of every window in the testbench and in
+       ``chv_win_top_sva``
