@@ -168,9 +168,13 @@ Signal                From, to             Meaning
 ``build_ref_only``    seq, build           reference load: read round 0 into
                                            the boundary, send nothing
 ``build_tag``         seq, build           window tag
+``build_bits``        seq, build           W m of the packet (``BITS_W``), for
+                                           ``TUSER`` and the beat count; a
+                                           parked packet keeps its own
 ``build_ready``       build, seq           no packet or load in progress
 ``build_done``        build, seq           packet's last beat sent or load
-                                           finished
+                                           finished (the boundary is whole
+                                           from the next cycle)
 ``build_busy``        build, regs          a packet is in progress
 ``job_dead``          seq, build           level, combinational: complete the
                                            current packet with zero beats;
@@ -291,11 +295,16 @@ Signal                From, to             Meaning
 ``frame_word``        commit, regs         combinational, 32 bits
 ====================  ===================  ====================================
 
+The registers set the interrupt bits in the ``cmt_done`` cycle but count the
+packet in ``CNT_WINDOWS``, ``CNT_FAILED`` and ``CNT_TIMEOUTS`` one cycle later,
+because ``cmt_done`` follows ``m_axis_commit_tready`` late in its cycle.
+
 In the ``cmt_req`` cycle a corrected window's update is XORed into the frame
 and the boundary is copied into the reference. The packet then sends the two
 header beats and the update beats (zeros for a failed window) from the update
-register, one a cycle, and the update register is cleared in the cycle of the
-last beat.
+register, one a cycle. The update register is cleared in the cycle after the
+last beat, so that ``m_axis_commit_tready`` does not reach every update bit,
+and neither a toggle nor a corrected commit can come in that cycle.
 
 Start check
 -----------

@@ -85,26 +85,25 @@ module chv_axil_slave #(
   assign read_grant = ar_have_reg & ~response_busy & ~grant_busy;
   assign write_grant = aw_have_reg & w_have_reg & ~ar_have_reg & ~response_busy & ~grant_busy;
 
-  // With GRANT_STAGE set the grant is registered and the read or write follows
-  // a cycle later, which is the timing the post-processor's registers were built with.
+  // with GRANT_STAGE set the grant is registered and the read or write follows a cycle later
   generate
     if (GRANT_STAGE != 0) begin : g_grant_reg
-      reg read_turn_reg;
-      reg write_turn_reg;
+      reg read_grant_reg;
+      reg write_grant_reg;
 
       always @(posedge clk) begin
         if (!rst_n) begin
-          read_turn_reg  <= 1'b0;
-          write_turn_reg <= 1'b0;
+          read_grant_reg  <= 1'b0;
+          write_grant_reg <= 1'b0;
         end else begin
-          read_turn_reg  <= read_grant;
-          write_turn_reg <= write_grant;
+          read_grant_reg  <= read_grant;
+          write_grant_reg <= write_grant;
         end
       end
 
-      assign grant_busy = read_turn_reg | write_turn_reg;
-      assign rd_en = read_turn_reg;
-      assign wr_en = write_turn_reg;
+      assign grant_busy = read_grant_reg | write_grant_reg;
+      assign rd_en = read_grant_reg;
+      assign wr_en = write_grant_reg;
     end else begin : g_grant_direct
       assign grant_busy = 1'b0;
       assign rd_en = read_grant;

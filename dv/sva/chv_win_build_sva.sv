@@ -15,6 +15,7 @@ module chv_win_build_sva (
     input wire [   `CHV_WIN_W_W-1:0] build_capture,
     input wire                       build_ref_only,
     input wire [ `CHV_WIN_TAG_W-1:0] build_tag,
+    input wire [`CHV_WIN_BITS_W-1:0] build_bits,
     input wire                       build_ready,
     input wire                       build_done,
     input wire                       build_busy,
@@ -35,6 +36,7 @@ module chv_win_build_sva (
     input wire                            m_axis_synd_tready,
 
     input wire capture_en,
+    input wire capture_write,
     input wire s1_move
 );
 
@@ -111,8 +113,8 @@ module chv_win_build_sva (
       packet <= 1'b1;
       dead <= job_dead;
       tag <= build_tag;
-      bits <= 32'(cfg_w) * 32'(cfg_m);
-      beats <= (32'(cfg_w) * 32'(cfg_m) + 32'd63) / 32'd64;
+      bits <= 32'(build_bits);
+      beats <= (32'(build_bits) + 32'd63) / 32'd64;
       beats_sent <= 32'd0;
     end else begin
       if (dead_now) begin
@@ -163,6 +165,10 @@ module chv_win_build_sva (
       end
     end
   end
+
+  // a packet whose job is alive belongs to the running stream, so its bit count is W m of the settings
+  bits_of_live_packet :
+  assert property (packet_start && !job_dead |-> 32'(build_bits) == 32'(cfg_w) * 32'(cfg_m));
 
   // start and done. A reference load may start while a dead packet is still presented.
   start_when_ready :
@@ -253,17 +259,33 @@ module chv_win_build_sva (
   moves_of_live_packet :
   assert property (build_done && (load || !dead) |-> moves == rounds * words);
 
+  capture_written_next :
+  assert property (settled |-> capture_write == $past(capture_en));
+
   boundary_held :
-  assert property (settled && !capture_en && !boundary_toggle && !stream_start |=> $stable(
+  assert property (settled && !capture_write && !boundary_toggle && !stream_start |=> $stable(
       boundary
   ));
 
   toggle_flips_one_bit :
-  assert property (settled && boundary_toggle && !capture_en && !stream_start |=> (boundary ^ $past(
+  assert property (settled && boundary_toggle && !capture_write && !stream_start |=> (boundary ^ $past(
       boundary
   )) == (M_MAX'(1) << $past(
       boundary_index
   )));
+
+  // cases the tests should reach
+  covers_held_beat :
+  cover property (m_axis_synd_tvalid && !m_axis_synd_tready && !dead);
+
+  covers_dead_packet :
+  cover property (packet && dead && take && m_axis_synd_tlast);
+
+  covers_load_beside_dead_packet :
+  cover property (build_start && build_ref_only && packet);
+
+  covers_bad_slot_skipped :
+  cover property (build_done && !load && !dead && reads < real_rounds * words);
 
 endmodule
 
