@@ -7,6 +7,7 @@ class win_knobs;
   int dec_ready_pct = 70;
   int dec_b_delay = 3;
   int dec_b_min = 0;
+  bit early_results;
   int res_delay = 30;
   int res_gap_pct = 10;
   bit commit_hold;
@@ -447,6 +448,7 @@ class win_responder;
   int jobs_by_mode[16];
   bit drain_all;
   bit silent;
+  bit in_submit;
 
   int cov_mode;
 
@@ -673,6 +675,7 @@ class win_responder;
       if (!ctl.rst_n) begin
         have_aw = 0;
         have_w = 0;
+        in_submit = 0;
         dec.awready <= 0;
         dec.wready <= 0;
         dec.bvalid <= 0;
@@ -691,7 +694,10 @@ class win_responder;
         int epoch = ctl.resets;
         dec.awready <= 0;
         dec.wready <= 0;
-        if (addr[11:0] == 12'(dec_base + DEC_SUBMIT)) submit(data[7:0], resp);
+        if (addr[11:0] == 12'(dec_base + DEC_SUBMIT)) begin
+          submit(data[7:0], resp);
+          in_submit = 1;
+        end
         else if (addr[11:0] == 12'(dec_base + DEC_ABORT)) begin
           abort(data[7:0]);
           resp = $urandom % 8 == 0 ? 2'b10 : 2'b00;
@@ -703,6 +709,7 @@ class win_responder;
           do @(posedge ctl.clk); while (!(dec.bvalid && dec.bready && ctl.rst_n) && ctl.resets == epoch);
           dec.bvalid <= 0;
         end
+        in_submit = 0;
         have_aw = 0;
         have_w = 0;
         continue;
@@ -761,7 +768,11 @@ class win_responder;
     win_result result;
     forever begin
       @(posedge ctl.clk);
-      if (!ctl.rst_n || results.size() == 0 || results[0].ready_cycle > ctl.cycle || silent) continue;
+      // a result goes out after its submit's response, as from a decoder next to the manager, unless
+      // the test wants it ahead
+      if (!ctl.rst_n || results.size() == 0 || results[0].ready_cycle > ctl.cycle || silent ||
+          in_submit && !knobs.early_results)
+        continue;
       result = results.pop_front();
       begin
         int epoch = ctl.resets;

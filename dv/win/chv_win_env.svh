@@ -46,6 +46,7 @@ class win_scoreboard;
   bit [31:0] read_known;
   bit [1:0] read_resp;
   bit [14:0] last_write_addr;
+  int perform_state;
   bit [31:0] last_write_data;
   int reads_checked;
   int writes_checked;
@@ -266,6 +267,7 @@ class win_scoreboard;
     if (s.aw_v && s.aw_r) aw_addr = s.aw_addr;
     if (s.w_v && s.w_r) w_data = s.w_data;
     write_done = next.rst_n && next.b_v && !(s.b_v && !s.b_r);
+    perform_state = model.state;
     if (write_done && {aw_addr[14:2], 2'b00} == REG_IRQ_STATUS && model.mapped(aw_addr)) model.irq_clear(cycle, w_data[7:0]);
 
     bound_cycle(s);
@@ -351,7 +353,7 @@ class win_scoreboard;
       last_write_addr = aw_addr;
       last_write_data = w_data;
       note($sformatf("host write %h data %h response %0d, effect in cycle %0d", aw_addr, w_data, resp, cycle + 1));
-      fail(model.host_write(cycle + 1, aw_addr, w_data, resp));
+      fail(model.host_write(cycle + 1, aw_addr, w_data, resp, perform_state));
       writes_checked++;
     end
     if (s.r_v && s.r_r) check_read(cycle, read_addr, s.r_data, s.r_resp);

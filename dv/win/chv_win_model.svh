@@ -230,25 +230,27 @@ class win_model;
     return offset >= REG_CFG_M && offset <= REG_RESULT_TIMEOUT;
   endfunction
 
-  // expected response of a write performed in this cycle, 2 for either
-  function int write_response(bit [14:0] addr, int cycle);
+  // expected response of a write performed in a cycle with the given state, -1 for either
+  function int write_response(bit [14:0] addr, int cycle, int state_then);
     bit [14:0] offset = {addr[14:2], 2'b00};
     if (!mapped(addr)) return 2;
     if (is_setting(offset) || offset >= MAP_BASE) begin
-      if (state == ST_CHECK && cycle <= check_end && check_code != ERR_NONE) return -1;
-      return state == ST_IDLE ? 0 : 2;
+      if (state_then == ST_CHECK && cycle <= check_end && check_code != ERR_NONE) return -1;
+      return state_then == ST_IDLE ? 0 : 2;
     end
     return 0;
   endfunction
 
-  // a write performed in cycle - 1, whose response is first valid in cycle; resp is what the port
-  // returned and decides only where the start check may or may not have ended
-  function string host_write(int cycle, bit [14:0] addr, bit [31:0] data, bit [1:0] resp);
+  // a write performed in cycle - 1, whose response is first valid in cycle; state_then is the state
+  // in the cycle of the write, before that cycle's transfers, and resp is what the port returned,
+  // which decides only where the start check may or may not have ended
+  function string host_write(int cycle, bit [14:0] addr, bit [31:0] data, bit [1:0] resp, int state_then = -1);
     bit [14:0] offset = {addr[14:2], 2'b00};
-    int want = write_response(addr, cycle);
+    int want;
     string text = "";
     if (state == ST_CHECK && cycle > check_end) finish_check(cycle);
-    want = write_response(addr, cycle);
+    if (state_then < 0 || state_then == ST_CHECK) state_then = state;
+    want = write_response(addr, cycle, state_then);
     if (want == -1) begin
       want = resp;
       if (resp == 0) finish_check(cycle);
@@ -271,7 +273,7 @@ class win_model;
       REG_CFG_MODE: ref_mode = data[0];
       REG_DEC_BASE: dec_base = data;
       REG_RESULT_TIMEOUT: timeout = data[23:0];
-      REG_START: start_request(cycle);
+      REG_START: start_request(cycle, state_then);
       REG_STOP: stop_request(cycle);
       REG_IRQ_ENABLE: irq_enable = data[7:0];
       REG_CNT_CLEAR: {cnt_rounds, cnt_bad, cnt_dropped, cnt_windows, cnt_failed, cnt_stale, cnt_timeouts} = 0;
@@ -356,8 +358,8 @@ class win_model;
 
   // start check
 
-  function void start_request(int cycle);
-    if (state != ST_IDLE) begin
+  function void start_request(int cycle, int state_then);
+    if (state_then != ST_IDLE || state != ST_IDLE) begin
       start_code = ERR_BUSY;
       raise(IRQ_START_REFUSED, cycle, 4);
       return;

@@ -479,6 +479,7 @@ class win_tests;
                                  w * (n + m) + m + pad <= VARS_MAX; })
         win_log::error("stream randomize failed");
       env.knobs.res_delay = 0;
+      env.knobs.early_results = 1;
       env.knobs.dec_b_min = 10;
       env.knobs.dec_b_delay = 12;
       env.responder.modes = '{MODE_REJECTED};
@@ -489,6 +490,7 @@ class win_tests;
       env.knobs.dec_b_min = 0;
       env.knobs.dec_b_delay = 3;
       env.knobs.res_delay = 30;
+      env.knobs.early_results = 0;
       if (model.stale_seen == stale) win_log::error("the result did not come before the submit's response");
       if (k == 1) begin
         env.wait_cycles(50);
@@ -597,7 +599,7 @@ class win_model_check;
   endfunction
 
   function void write(bit [14:0] addr, bit [31:0] data);
-    expect_text(model.host_write(cycle, addr, data, model.write_response(addr, cycle) == 2 ? 2'b10 : 2'b00),
+    expect_text(model.host_write(cycle, addr, data, model.write_response(addr, cycle, model.state) == 2 ? 2'b10 : 2'b00),
                 $sformatf("write %h", addr));
     step();
   endfunction
