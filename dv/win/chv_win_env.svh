@@ -268,7 +268,7 @@ class win_scoreboard;
     if (s.w_v && s.w_r) w_data = s.w_data;
     write_done = next.rst_n && next.b_v && !(s.b_v && !s.b_r);
     perform_state = model.state;
-    if (write_done && {aw_addr[14:2], 2'b00} == REG_IRQ_STATUS && model.mapped(aw_addr)) model.irq_clear(cycle, w_data[7:0]);
+    if (write_done && {aw_addr[14:2], 2'b00} == REG_IRQ_STATUS && win_model::mapped(aw_addr)) model.irq_clear(cycle, w_data[7:0]);
 
     bound_cycle(s);
     check_round_ready(s);
