@@ -231,11 +231,16 @@ class win_tests;
   // m just above a multiple of 64 at the build's limits, every window against the bound
   task automatic wm5();
     int sizes[$] = '{65, 129, M_ROUND_MAX - 63};
+    sizes.push_back(M_ROUND_MAX - 63);
     foreach (sizes[k]) begin
       win_stream s = new();
       int m_value = sizes[k];
-      if (!s.randomize() with { m == m_value; w * m <= CHECKS_MAX; bad_pct == 0; rounds inside {[8:24]}; n <= 300; })
+      // the last stream also has the largest frame, and so the most window variables
+      bit full = k == sizes.size() - 1;
+      if (!s.randomize() with { m == m_value; w * m <= CHECKS_MAX; bad_pct == 0; rounds inside {[8:24]};
+                                 full -> n == N_FRAME_MAX; !full -> n <= 300; })
         win_log::error("stream randomize failed");
+      if (full) win_log::info($sformatf("m %0d, n %0d, W %0d, N %0d", s.m, s.n, s.w, s.vars));
       env.knobs.synd_ready_pct = 100;
       env.knobs.commit_ready_pct = 100;
       run(s, 0);
