@@ -65,6 +65,10 @@ class win_tests;
     env.responder.mode_weights[MODE_TRUE] = 8;
     env.responder.mode_weights[MODE_RANDOM] = 4;
     env.responder.mode_weights[MODE_NONE] = 0;
+    noise_on = 1;
+    fork
+      host_noise();
+    join_none
     for (int k = 0; k < count; k++) begin
       win_stream s = make();
       enable_irq();
@@ -74,7 +78,17 @@ class win_tests;
       env.knobs.res_gap_pct = win_knobs::pick(0, 40);
       env.knobs.beat_gap_pct = win_knobs::pick(0, 40);
       env.knobs.round_gap = win_knobs::pick(0, 20);
-      if ($urandom % 4 == 0) begin
+      if ($urandom % 6 == 0) begin
+        // a reset in mid-stream
+        env.configure(s, 32'h100 * $urandom_range(0, 15));
+        env.start_stream();
+        env.queue_rounds(s);
+        env.wait_cycles(win_knobs::pick(1, 40 * s.rounds * s.round_beats() + 200));
+        noise_on = 0;
+        reset_now(win_knobs::pick(1, 4));
+        noise_on = 1;
+        streams++;
+      end else if ($urandom % 4 == 0) begin
         // a stop at a random point of the stream
         env.configure(s, 32'h100 * $urandom_range(0, 15));
         env.start_stream();
@@ -89,6 +103,22 @@ class win_tests;
       if ($urandom % 3 == 0) env.write_reg(REG_IRQ_STATUS, $urandom);
     end
     env.responder.random_modes = 0;
+    noise_on = 0;
+  endtask
+
+  // interrupt clears and register reads among the traffic
+  bit noise_on;
+
+  task automatic host_noise();
+    bit [14:0] regs[$] = '{REG_STATUS, REG_IRQ_STATUS, REG_ROUNDS_IN, REG_ROUNDS_DONE, REG_CNT_WINDOWS,
+                           REG_CNT_STALE, REG_START_ERROR, REG_CFG_WINDOW, FRAME_BASE};
+    bit [31:0] value;
+    while (1) begin
+      env.wait_cycles(win_knobs::pick(20, 400));
+      if (!noise_on) continue;
+      if ($urandom % 3 == 0) env.write_reg(REG_IRQ_STATUS, $urandom);
+      else env.read_reg(regs[$urandom % regs.size()], value);
+    end
   endtask
 
   // window 0 rejected at submit: its packet stays presented, with the ring full and the intake
