@@ -206,6 +206,19 @@ class win_scoreboard;
     if (debug) win_log::info(text);
   endfunction
 
+  // bins hit, printed at the end so that runs can be merged
+  int hits[string];
+
+  static function string range_bin(int value, int max);
+    if (value <= 1) return $sformatf("%0d", value);
+    if (value == max) return "max";
+    return "mid";
+  endfunction
+
+  function void hit(string name);
+    hits[name]++;
+  endfunction
+
   function void fail(string text);
     if (text != "") win_log::error(text);
   endfunction
@@ -346,6 +359,7 @@ class win_scoreboard;
       if (offset == REG_STOP && model.state == ST_RUN) begin
         cov_stop_phase = model.phase;
         event_cg.sample();
+        hit($sformatf("stop_phase:%0d", model.phase));
         stop_phases[model.phase]++;
         stop_cycle = cycle + 1;
         header_offset(header_cycle - stop_cycle);
@@ -383,6 +397,7 @@ class win_scoreboard;
     if (offset < -1 || offset > 1) return;
     cov_offset = offset;
     offset_cg.sample();
+    hit($sformatf("header_offset:%0d", offset));
     offsets_seen[offset + 1]++;
   endfunction
 
@@ -398,6 +413,7 @@ class win_scoreboard;
     if ({addr[14:2], 2'b00} == REG_START_ERROR && known != 0) begin
       cov_start_code = data[7:0];
       event_cg.sample();
+      hit($sformatf("start_code:%0d", data[7:0]));
     end
   endfunction
 
@@ -410,6 +426,12 @@ class win_scoreboard;
     cov_count = beats[1][39:32];
     cov_short = (cov_count < model.c) + 2 * (cov_count < model.w);
     window_cg.sample();
+    hit($sformatf("cause:%0d", cov_cause));
+    hit($sformatf("cause_final:%0d_%0d", cov_cause, cov_final));
+    hit($sformatf("bad:%0d", cov_bad));
+    hit($sformatf("stop:%0d", cov_stop));
+    hit($sformatf("count:%s", range_bin(cov_count, W_MAX)));
+    if (cov_final && !cov_stop && cov_short > 0) hit($sformatf("final_short:%0d", cov_short));
     if (cov_final && !cov_stop) final_short[cov_short]++;
     if (bound_win != null && head.window == bound_win.number) finish_bound(cycle);
   endfunction
@@ -542,6 +564,10 @@ class win_env;
     sb.cov_c = s.c;
     sb.cov_ref = s.ref_mode;
     sb.stream_cg.sample();
+    sb.hit($sformatf("m:%s", s.m <= 1 ? "1" : s.m <= 64 ? "beat" : s.m == M_ROUND_MAX ? "max" : "multi"));
+    sb.hit($sformatf("w:%s", win_scoreboard::range_bin(s.w, W_MAX)));
+    sb.hit($sformatf("c:%s", win_scoreboard::range_bin(s.c, W_MAX)));
+    sb.hit($sformatf("ref:%0d", s.ref_mode));
   endtask
 
   // start, then wait for the check to end

@@ -118,6 +118,7 @@ class win_model;
   // registers
   bit [7:0] irq_status;
   bit [7:0] irq_unknown;
+  bit [7:0] irq_racing;
   int irq_unsure_until;
   bit [31:0] cnt_rounds, cnt_bad, cnt_dropped, cnt_windows, cnt_failed, cnt_stale, cnt_timeouts;
 
@@ -171,6 +172,7 @@ class win_model;
     commits.delete();
     irq_status = 0;
     irq_unknown = 0;
+    irq_racing = 0;
     irq_unsure_until = -1;
     {cnt_rounds, cnt_bad, cnt_dropped, cnt_windows, cnt_failed, cnt_stale, cnt_timeouts} = 0;
   endfunction
@@ -198,9 +200,10 @@ class win_model;
         writes.size() > 0 || state == ST_CHECK;
   endfunction
 
+  // a bit whose event time is open and that a clear met in that time is unknown after the event
   function void raise(int bit_index, int cycle, int unsure = 0);
     irq_status[bit_index] = 1;
-    irq_unknown[bit_index] = 0;
+    irq_unknown[bit_index] = irq_racing[bit_index];
     if (unsure > 0 && cycle + unsure > irq_unsure_until) irq_unsure_until = cycle + unsure;
   endfunction
 
@@ -285,9 +288,11 @@ class win_model;
   // an IRQ_STATUS clear performed in cycle, ahead of that cycle's events, so that a bit set in the
   // same cycle stays set
   function void irq_clear(int cycle, bit [7:0] data);
-    bit [7:0] racing = unsure(cycle) ? data : 8'd0;
+    // only the bits whose events have open cycles can race a clear
+    bit [7:0] racing = unsure(cycle) ? data & 8'hf8 : 8'd0;
     irq_status &= ~data;
     irq_unknown |= racing;
+    irq_racing |= racing;
   endfunction
 
   // predicted read data and the mask of its bits that are known now
@@ -519,7 +524,7 @@ class win_model;
       ref_loaded = 1;
       t0 = 1;
       prev_end = cycle + round_beats() + 8;
-      if (last_seen) end_without_window();
+      if (last_seen && state == ST_RUN) end_without_window();
     end
     try_form(cycle);
     return text;
@@ -785,6 +790,7 @@ class win_model;
   endfunction
 
   function void tick(int cycle);
+    if (!unsure(cycle)) irq_racing = 0;
     if (state == ST_CHECK && cycle >= check_end) finish_check(cycle);
     // the abort may be presented in the timeout cycle itself, so it is expected from the cycle before
     if (phase == PH_JOB && cycle + 1 >= deadline) begin

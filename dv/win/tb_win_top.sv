@@ -198,6 +198,12 @@ module tb_win_top;
     win_log::info($sformatf("coverage: windows %0.1f %%, streams %0.1f %%, events %0.1f %%, decoder answers %0.1f %%",
                             env.sb.window_cg.get_coverage(), env.sb.stream_cg.get_coverage(),
                             env.sb.event_cg.get_coverage(), env.responder.mode_cg.get_coverage()));
+    foreach (env.responder.jobs_by_mode[k]) if (env.responder.jobs_by_mode[k] > 0) env.sb.hit($sformatf("mode:%0d", k));
+    begin
+      string line = "bins hit:";
+      foreach (env.sb.hits[key]) line = {line, " ", key};
+      win_log::info(line);
+    end
     if (win_log::errors == 0) begin
       $display("TEST PASSED %s", name);
       $finish;
