@@ -102,8 +102,8 @@ class win_scoreboard;
     bad_cp: coverpoint cov_bad;
     stop_cp: coverpoint cov_stop;
     count_cp: coverpoint cov_count { bins zero = {0}; bins one = {1}; bins mid = {[2:W_MAX-1]}; bins max = {W_MAX}; }
+    // C is at most W, so a final window below C is below W as well
     short_cp: coverpoint cov_short iff (cov_final && !cov_stop) {
-      bins below_c = {1};
       bins below_w = {2};
       bins below_both = {3};
     }

@@ -261,6 +261,7 @@ class win_tests;
   // m just above a multiple of 64 at the build's limits, every window against the bound
   task automatic wm5();
     int sizes[$] = '{65, 129, M_ROUND_MAX - 63};
+    sizes.push_back(M_ROUND_MAX);
     sizes.push_back(M_ROUND_MAX - 63);
     foreach (sizes[k]) begin
       win_stream s = new();
