@@ -74,20 +74,20 @@ module chv_win_build (
   reg [WORD_W-1:0] word_reg;
 
   // ring data stage and its skid
-  reg s1_valid_reg;
-  reg s1_ram_reg;
-  reg s1_capture_reg;
-  reg s1_tail_reg;
-  reg s1_last_reg;
-  reg [WORD_W-1:0] s1_word_reg;
+  reg data_valid_reg;
+  reg data_ram_reg;
+  reg data_capture_reg;
+  reg data_tail_reg;
+  reg data_last_reg;
+  reg [WORD_W-1:0] data_word_reg;
   reg skid_valid_reg;
   reg [63:0] skid_reg;
 
   // events stage
-  reg s2_valid_reg;
-  reg s2_last_reg;
-  reg [6:0] s2_bits_reg;
-  reg [63:0] s2_events_reg;
+  reg events_valid_reg;
+  reg events_last_reg;
+  reg [6:0] events_bits_reg;
+  reg [63:0] events_reg;
 
   // packer and output beat
   reg [PACK_W-1:0] pack_reg;
@@ -137,14 +137,14 @@ module chv_win_build (
 
   // The packer takes a word whenever 64 bits are free without the beat that may leave in the same
   // cycle, so the ring reads do not wait for tready.
-  wire pack_accept = s2_valid_reg && (fill_reg <= 8'd128);
-  wire [PACK_W-1:0] pack_in = {128'd0, s2_events_reg} << fill_reg;
+  wire pack_accept = events_valid_reg && (fill_reg <= 8'd128);
+  wire [PACK_W-1:0] pack_in = {128'd0, events_reg} << fill_reg;
   wire [PACK_W-1:0] pack_merged = pack_accept ? pack_reg | pack_in : pack_reg;
-  wire [FILL_W-1:0] fill_merged = pack_accept ? fill_reg + {1'b0, s2_bits_reg} : fill_reg;
+  wire [FILL_W-1:0] fill_merged = pack_accept ? fill_reg + {1'b0, events_bits_reg} : fill_reg;
   wire [FILL_W-1:0] fill_out = fill_full ? 8'd64 : fill_reg;
 
   // the pipeline moves as a whole when the events stage can drain
-  wire advance = !s2_valid_reg || pack_accept;
+  wire advance = !events_valid_reg || pack_accept;
 
   // read issue
   wire [SLOT_W-1:0] issue_slot = slot_reg + {{(SLOT_W - W_W) {1'b0}}, round_reg};
@@ -156,17 +156,17 @@ module chv_win_build (
 
   // events of the word in the data stage
   wire [63:0] ram_word = skid_valid_reg ? skid_reg : ring_rd_data;
-  wire prev_bypass = write_valid_reg && (write_word_reg == s1_word_reg);
-  wire [63:0] prev_word = prev_bypass ? write_raw_reg : prev_reg[{s1_word_reg, 6'd0}+:64];
-  wire [63:0] raw_word = s1_ram_reg ? ram_word : prev_word;
-  wire [63:0] events_word = (raw_word ^ prev_word) & (s1_tail_reg ? tail_mask_reg : {64{1'b1}});
-  wire s1_move = s1_valid_reg && advance && !kill;
-  wire capture_en = s1_move && s1_capture_reg;
+  wire prev_bypass = write_valid_reg && (write_word_reg == data_word_reg);
+  wire [63:0] prev_word = prev_bypass ? write_raw_reg : prev_reg[{data_word_reg, 6'd0}+:64];
+  wire [63:0] raw_word = data_ram_reg ? ram_word : prev_word;
+  wire [63:0] events_word = (raw_word ^ prev_word) & (data_tail_reg ? tail_mask_reg : {64{1'b1}});
+  wire data_move = data_valid_reg && advance && !kill;
+  wire capture_en = data_move && data_capture_reg;
 
   // packet side
   wire packet_start = build_start && !build_ref_only;
   wire packet_end = out_take && out_last_reg;
-  wire load_end = ref_only_reg && s1_move && s1_last_reg;
+  wire load_end = ref_only_reg && data_move && data_last_reg;
   wire load_active = (reading_reg && ref_only_reg) || (build_start && build_ref_only);
 
   always @(posedge clk) begin
@@ -223,7 +223,7 @@ module chv_win_build (
       word_last_reg  <= start_word_last;
       tail_mask_reg  <= tail_full ? {64{1'b1}} : ~({64{1'b1}} << cfg_m[5:0]);
       tail_bits_reg  <= tail_full ? 7'd64 : {1'b0, cfg_m[5:0]};
-    end else if (kill || (s1_move && s1_last_reg)) begin
+    end else if (kill || (data_move && data_last_reg)) begin
       reading_reg <= 1'b0;
     end
   end
@@ -254,25 +254,25 @@ module chv_win_build (
   // ring data stage
   always @(posedge clk) begin
     if (!rst_n) begin
-      s1_valid_reg   <= 1'b0;
-      s1_ram_reg     <= 1'b0;
-      s1_capture_reg <= 1'b0;
-      s1_tail_reg    <= 1'b0;
-      s1_last_reg    <= 1'b0;
-      s1_word_reg    <= {WORD_W{1'b0}};
-      skid_valid_reg <= 1'b0;
+      data_valid_reg   <= 1'b0;
+      data_ram_reg     <= 1'b0;
+      data_capture_reg <= 1'b0;
+      data_tail_reg    <= 1'b0;
+      data_last_reg    <= 1'b0;
+      data_word_reg    <= {WORD_W{1'b0}};
+      skid_valid_reg   <= 1'b0;
     end else if (kill || build_start) begin
-      s1_valid_reg   <= 1'b0;
+      data_valid_reg <= 1'b0;
       skid_valid_reg <= 1'b0;
     end else if (advance) begin
-      s1_valid_reg   <= issue;
-      s1_ram_reg     <= read;
-      s1_capture_reg <= (round_reg == capture_reg);
-      s1_tail_reg    <= issue_word_last;
-      s1_last_reg    <= issue_last;
-      s1_word_reg    <= word_reg;
-      skid_valid_reg <= 1'b0;
-    end else if (s1_valid_reg && s1_ram_reg && !skid_valid_reg) begin
+      data_valid_reg   <= issue;
+      data_ram_reg     <= read;
+      data_capture_reg <= (round_reg == capture_reg);
+      data_tail_reg    <= issue_word_last;
+      data_last_reg    <= issue_last;
+      data_word_reg    <= word_reg;
+      skid_valid_reg   <= 1'b0;
+    end else if (data_valid_reg && data_ram_reg && !skid_valid_reg) begin
       skid_valid_reg <= 1'b1;
     end
   end
@@ -287,21 +287,21 @@ module chv_win_build (
   // events stage
   always @(posedge clk) begin
     if (!rst_n) begin
-      s2_valid_reg <= 1'b0;
-      s2_last_reg  <= 1'b0;
-      s2_bits_reg  <= 7'd0;
+      events_valid_reg <= 1'b0;
+      events_last_reg  <= 1'b0;
+      events_bits_reg  <= 7'd0;
     end else if (kill || build_start) begin
-      s2_valid_reg <= 1'b0;
+      events_valid_reg <= 1'b0;
     end else if (advance) begin
-      s2_valid_reg <= s1_valid_reg && !ref_only_reg;
-      s2_last_reg  <= s1_last_reg;
-      s2_bits_reg  <= s1_tail_reg ? tail_bits_reg : 7'd64;
+      events_valid_reg <= data_valid_reg && !ref_only_reg;
+      events_last_reg  <= data_last_reg;
+      events_bits_reg  <= data_tail_reg ? tail_bits_reg : 7'd64;
     end
   end
 
   always @(posedge clk) begin
-    if (s1_move) begin
-      s2_events_reg <= events_word;
+    if (data_move) begin
+      events_reg <= events_word;
     end
   end
 
@@ -313,14 +313,14 @@ module chv_win_build (
       write_valid_reg   <= 1'b0;
       write_capture_reg <= 1'b0;
     end else begin
-      write_valid_reg   <= s1_move;
+      write_valid_reg   <= data_move;
       write_capture_reg <= capture_en;
     end
   end
 
   always @(posedge clk) begin
-    if (s1_move) begin
-      write_word_reg <= s1_word_reg;
+    if (data_move) begin
+      write_word_reg <= data_word_reg;
       write_raw_reg  <= raw_word;
     end
   end
@@ -375,7 +375,7 @@ module chv_win_build (
     end else begin
       pack_reg    <= emit_live ? {64'd0, pack_merged[PACK_W-1:64]} : pack_merged;
       fill_reg    <= emit_live ? fill_merged - fill_out : fill_merged;
-      last_in_reg <= last_in_reg || (pack_accept && s2_last_reg);
+      last_in_reg <= last_in_reg || (pack_accept && events_last_reg);
     end
   end
 

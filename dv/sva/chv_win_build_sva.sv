@@ -37,7 +37,7 @@ module chv_win_build_sva (
 
     input wire capture_en,
     input wire capture_write,
-    input wire s1_move
+    input wire data_move
 );
 
   localparam M_MAX = `CHV_WIN_M_ROUND_MAX;
@@ -154,7 +154,7 @@ module chv_win_build_sva (
         last_read <= read_order;
         started <= 1'b1;
       end
-      if (s1_move) begin
+      if (data_move) begin
         moves <= moves + 32'd1;
       end
       if (capture_en) begin
@@ -251,7 +251,7 @@ module chv_win_build_sva (
   wire [31:0] move_round = moves / words;
 
   capture_of_capture_round :
-  assert property (capture_en |-> s1_move && move_round == capture && (load || !dead));
+  assert property (capture_en |-> data_move && move_round == capture && (load || !dead));
 
   capture_of_whole_round :
   assert property (build_done && (load || !dead) |-> captures == words);

@@ -50,7 +50,7 @@ module chv_win_intake_sva (
     settled <= rst_n;
   end
 
-  wire               hs = s_axis_round_tvalid && s_axis_round_tready;
+  wire               accept = s_axis_round_tvalid && s_axis_round_tready;
   wire               running = (seq_state == `CHV_WIN_STATE_RUN);
   wire               taking = running && !stop_req && !last_received;
   wire  [      31:0] words = (32'(cfg_m) + 32'd63) / 32'd64;
@@ -62,7 +62,7 @@ module chv_win_intake_sva (
   logic [      31:0] beats;
   logic [SLOT_W-1:0] slot;
 
-  wire               first = hs && !active;
+  wire               first = accept && !active;
   wire               write_now = active ? written : taking;
   wire  [      31:0] beat_now = active ? beats : 32'd0;
   wire  [SLOT_W-1:0] slot_now = active ? slot : rounds_in[SLOT_W-1:0];
@@ -74,7 +74,7 @@ module chv_win_intake_sva (
       beats   <= 32'd0;
       slot    <= '0;
     end else begin
-      if (hs) begin
+      if (accept) begin
         active <= !s_axis_round_tlast;
         beats  <= beat_now + 32'd1;
       end
@@ -132,7 +132,7 @@ module chv_win_intake_sva (
   assert property (settled && !stream_start |=> rounds_done == $past(
       rounds_done
   ) + 32'($past(
-      hs && s_axis_round_tlast && write_now
+      accept && s_axis_round_tlast && write_now
   )));
 
   start_clears_counters :
@@ -146,19 +146,19 @@ module chv_win_intake_sva (
   assert property (settled && !stream_start && $rose(
       last_received
   ) |-> $past(
-      hs && s_axis_round_tlast && s_axis_round_tuser && write_now
+      accept && s_axis_round_tlast && s_axis_round_tuser && write_now
   ));
 
   // round end pulses
   written_after_round_tlast :
-  assert property (settled |-> round_written == $past(hs && s_axis_round_tlast && write_now));
+  assert property (settled |-> round_written == $past(accept && s_axis_round_tlast && write_now));
 
   dropped_after_drain_tlast :
-  assert property (settled |-> round_dropped == $past(hs && s_axis_round_tlast && !write_now));
+  assert property (settled |-> round_dropped == $past(accept && s_axis_round_tlast && !write_now));
 
   bad_by_beat_count :
   assert property (settled |-> round_bad == $past(
-      hs && s_axis_round_tlast && write_now && (beat_now + 32'd1 != words)
+      accept && s_axis_round_tlast && write_now && (beat_now + 32'd1 != words)
   ));
 
   bad_flag_of_slot :
@@ -166,7 +166,7 @@ module chv_win_intake_sva (
 
   // ring writes, slot rounds_in mod 64 and only beats within the round
   write_of_round_beat :
-  assert property (settled |-> ring_wr_en == $past(hs && write_now && beat_now < words));
+  assert property (settled |-> ring_wr_en == $past(accept && write_now && beat_now < words));
 
   write_address :
   assert property (settled && ring_wr_en |-> ring_wr_addr == {$past(
