@@ -18,8 +18,13 @@ synth: $(addprefix synth-,$(BUILDS))
 
 # builds that keep their units apart through synthesis and layout, and are proved unit by unit
 UNITS = chv_regs_q chv_code chv_cnu chv_vnu chv_synd chv_bt chv_osc
+
+# submodules kept apart inside a unit, as submodule:parent
+UNIT_PARTS = chv_synd_intake:chv_synd chv_synd_parity:chv_synd chv_synd_gather:chv_synd_parity \
+	chv_synd_format:chv_synd
+KEPT_MODULES = $(UNITS) $(foreach part,$(UNIT_PARTS),$(firstword $(subst :, ,$(part))))
 export CHV_UNIT_BUILDS = reduced
-kept_units = $(if $(filter $(1),$(CHV_UNIT_BUILDS)),$(UNITS))
+kept_units = $(if $(filter $(1),$(CHV_UNIT_BUILDS)),$(KEPT_MODULES))
 
 lint-%: rtl/chv_%.f
 	$(call check_tools,$(LINT_TOOLS))
@@ -89,15 +94,23 @@ eqcheck-%:
 	$(if $(call kept_units,$*),$(MAKE) -k $(call unit_proofs,$*))
 	$(if $(call kept_units,$*),,$(call EQ_PREPARE_CMD,rtl/chv_$*.f,$(TOP),$(call routed_netlist,$*),build/syn/$(TOP)_$*.stages,build/eq/$*) && $(call EQ_CMD,build/eq/$*))
 
-# one proof for each unit, in its place in the top with the other units as black boxes,
-# and one for the top with every unit boxed, each with its own folder and time budget
-unit_proofs = $(addprefix eqcheck-$(1)-,$(TOP) $(UNITS))
+# one proof for each kept module, in its place in the top with the other kept modules as black
+# boxes, and one for the top with every unit boxed, each with its own folder and time budget.
+# the proof of a submodule holds its parents, and that of a parent boxes its submodules.
+unit_proofs = $(addprefix eqcheck-$(1)-,$(TOP) $(KEPT_MODULES))
 proof_build = $(firstword $(subst -, ,$(1)))
 proof_unit = $(patsubst $(call proof_build,$(1))-%,%,$(1))
+parent_of = $(patsubst $(1):%,%,$(filter $(1):%,$(UNIT_PARTS)))
+module_path = $(1) $(foreach parent,$(call parent_of,$(1)),$(call module_path,$(parent)))
+proof_boxes = $(foreach module,$(filter-out $(call module_path,$(1)),$(KEPT_MODULES)),\
+	$(if $(filter $(UNITS),$(module))$(filter $(call module_path,$(1)),$(call parent_of,$(module))),$(module)))
+
+# the netlist of a proof, the routed one unless PROOF_NETLIST names another
+proof_netlist = $(or $(PROOF_NETLIST),$(call routed_netlist,$(1)))
 
 $(foreach build,$(CHV_UNIT_BUILDS),$(call unit_proofs,$(build))): eqcheck-%:
 	$(call check_tools,$(EQ_TOOLS))
-	$(call EQ_PREPARE_CMD,rtl/chv_$(call proof_build,$*).f,$(TOP),$(call routed_netlist,$(call proof_build,$*)),build/syn/$(TOP)_$(call proof_build,$*).stages,build/eq/$*,$(filter-out $(call proof_unit,$*),$(UNITS)))
+	$(call EQ_PREPARE_CMD,rtl/chv_$(call proof_build,$*).f,$(TOP),$(call proof_netlist,$(call proof_build,$*)),build/syn/$(TOP)_$(call proof_build,$*).stages,build/eq/$*,$(call proof_boxes,$(call proof_unit,$*)))
 	$(call EQ_CMD,build/eq/$*)
 
 GATE_TEST ?= ^plain_and_search$$

@@ -19,7 +19,12 @@ if {[llength $flip_flops] > 0} {
 }
 
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty 0.25 [get_clocks clk]
+
+# From the clock tree step on the clock is propagated and its skew is timed,
+# so the hold uncertainty covers only the jitter and variation that the timer
+# does not model, and is kept well below that of setup.
+set_clock_uncertainty -setup 0.25 [get_clocks clk]
+set_clock_uncertainty -hold 0.05 [get_clocks clk]
 
 # rst_n is a synchronous reset and is timed like any other data input
 set data_inputs [all_inputs -no_clocks]
