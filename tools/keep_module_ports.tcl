@@ -1,23 +1,20 @@
 # units keep the ports of their text, so that each can be proved against its own RTL
 # the setting is stored in the database, so every later step keeps it
 if {$::env(OPENROAD_HIERARCHICAL)} {
-  # leaf pins of a net and of the nets inside the units it enters
-  proc unit_net_pins {net} {
+  # leaf pins of a net and of the nets inside the units and submodules it enters
+  proc unit_net_pins {net {seen {}}} {
     set pins {}
+    lappend seen [get_full_name $net]
     foreach pin [get_pins -quiet -of_objects $net] {
       if {![get_property $pin is_hierarchical]} {
         lappend pins $pin
         continue
       }
       set inside [get_nets -quiet [get_full_name $pin]]
-      if {$inside eq ""} {
+      if {$inside eq "" || [get_full_name $inside] in $seen} {
         continue
       }
-      foreach inner [get_pins -quiet -of_objects $inside] {
-        if {![get_property $inner is_hierarchical]} {
-          lappend pins $inner
-        }
-      }
+      lappend pins {*}[unit_net_pins $inside $seen]
     }
     return $pins
   }
