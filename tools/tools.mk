@@ -94,7 +94,7 @@ space := $(empty) $(empty)
 EQ_PREPARE_CMD = rm -rf $(5) && mkdir -p $(5)/in && \
 	$(GATESYN) ref --top $(2) $(addprefix --lib ,$(SYNTH_LIBS)) $(addprefix --blackbox ,$(6)) -D CHV_SRAM_MACROS -f $(1) \
 	  -o $(5)/in/ref.v --findings $(5)/in/ref.found && \
-	$(if $(6),$(PYTHON) tools/boxed_netlist.py $(3) $(5)/in/net.v $(6),cp $(3) $(5)/in/net.v) && cp -r $(4) $(5)/in/stages && \
+	$(if $(6),$(PYTHON) tools/boxed_netlist.py $(3) $(5)/in/net.v $(6) --ports $(5)/in/ref.v.boxes,cp $(3) $(5)/in/net.v) && cp -r $(4) $(5)/in/stages && \
 	sed -e 's|@TOP@|$(2)|' -e 's|@LIBS@|$(subst $(space),"$(comma) ",$(strip $(SYNTH_LIBS)))|' \
 	  -e 's|@THREADS@|$(EQ_THREADS)|' -e 's|@WALL@|$(EQ_WALL_S)|' tools/eqcheck_job.yaml > $(5)/job.yaml
 # exit 0 proves the netlist equal, 1 finds a difference, 2 gives no answer
