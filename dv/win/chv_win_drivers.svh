@@ -11,7 +11,6 @@ class win_knobs;
   int res_delay = 30;
   int res_gap_pct = 10;
   bit commit_hold;
-  bit synd_hold;
 
   static function int pick(int low, int high);
     if (high <= low) return low;
@@ -382,12 +381,9 @@ endclass
 class win_sink;
   virtual win_stream_if vif;
   win_knobs knobs;
-  int which;
-
-  function new(virtual win_stream_if vif, win_knobs knobs, int which);
+  function new(virtual win_stream_if vif, win_knobs knobs);
     this.vif = vif;
     this.knobs = knobs;
-    this.which = which;
   endfunction
 
   task automatic run();
@@ -758,8 +754,7 @@ class win_responder;
           end
         end
       end
-      if (knobs.synd_hold) synd.tready <= 0;
-      else if (!open) synd.tready <= wants_packet() && win_knobs::chance(knobs.synd_ready_pct);
+      if (!open) synd.tready <= wants_packet() && win_knobs::chance(knobs.synd_ready_pct);
       else synd.tready <= win_knobs::chance(knobs.synd_ready_pct);
     end
   endtask

@@ -45,9 +45,7 @@ class win_scoreboard;
   bit [31:0] read_data;
   bit [31:0] read_known;
   bit [1:0] read_resp;
-  bit [14:0] last_write_addr;
   int perform_state;
-  bit [31:0] last_write_data;
   int reads_checked;
   int writes_checked;
 
@@ -81,11 +79,10 @@ class win_scoreboard;
   int synd_packets;
   int commit_packets;
   int irq_checks;
-  int errors_before;
 
   // coverage samples
   int cov_cause, cov_count, cov_stop_phase = -1, cov_start_code = -1;
-  bit cov_final, cov_bad, cov_corrected, cov_stop;
+  bit cov_final, cov_bad, cov_stop;
   int cov_short;
   int cov_m, cov_w, cov_c;
   int cov_offset;
@@ -364,8 +361,6 @@ class win_scoreboard;
         stop_cycle = cycle + 1;
         header_offset(header_cycle - stop_cycle);
       end
-      last_write_addr = aw_addr;
-      last_write_data = w_data;
       note($sformatf("host write %h data %h response %0d, effect in cycle %0d", aw_addr, w_data, resp, cycle + 1));
       fail(model.host_write(cycle + 1, aw_addr, w_data, resp, perform_state));
       writes_checked++;
@@ -422,7 +417,6 @@ class win_scoreboard;
     cov_final = beats[0][16];
     cov_bad = beats[0][13];
     cov_stop = beats[0][17];
-    cov_corrected = beats[0][12];
     cov_count = beats[1][39:32];
     cov_short = (cov_count < model.c) + 2 * (cov_count < model.w);
     window_cg.sample();
@@ -504,7 +498,7 @@ class win_env;
     knobs = new();
     axil = new(axil_vif, ctl, knobs);
     source = new(round_vif, ctl, knobs);
-    commit_sink = new(commit_vif, knobs, 0);
+    commit_sink = new(commit_vif, knobs);
     responder = new(dec_vif, synd_vif, res_vif, ctl, knobs);
     sb = new(ctl, axil_vif, dec_vif, round_vif, synd_vif, res_vif, commit_vif);
     sb.responder = responder;

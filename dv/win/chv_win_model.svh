@@ -25,7 +25,6 @@ class win_window;
   int extra;
   win_packet synd;
   bit job;
-  bit result_seen;
   bit [N_FRAME_MAX-1:0] update;
   bit [M_ROUND_MAX-1:0] boundary_raw;
   bit [M_ROUND_MAX-1:0] boundary_fix;
@@ -54,7 +53,6 @@ class win_model;
   // stream
   int state;
   bit stopping;
-  int stop_cycle;
   bit [7:0] start_code;
   int start_entry;
   int check_code;
@@ -97,7 +95,6 @@ class win_model;
   bit submit_seen;
   int deadline;
   int abort_deadline;
-  bit abort_answered;
   bit abort_result;
   int prev_end;
 
@@ -126,9 +123,7 @@ class win_model;
   int windows_done;
   int causes[6];
   int stops;
-  int finals;
   int stale_seen;
-  int drained_synd;
 
   function new();
     reset();
@@ -430,7 +425,6 @@ class win_model;
     if (state != ST_RUN) return;
     state = ST_STOP;
     stopping = 1;
-    stop_cycle = cycle;
     stops++;
     case (phase)
       PH_WAIT: stop_packet();
@@ -457,7 +451,6 @@ class win_model;
     write.abort = 1;
     writes.push_back(write);
     phase = PH_ABORT;
-    abort_answered = 0;
     abort_result = 0;
   endfunction
 
@@ -644,7 +637,6 @@ class win_model;
       if (res_window) begin
         phase = PH_RESULT;
         res_header = data;
-        cur.result_seen = 1;
         cur.update = 0;
         cur.boundary_fix = 0;
         cur.extra = 0;
@@ -771,7 +763,6 @@ class win_model;
       windows_done++;
       if (want.failed) cnt_failed++;
     end
-    if (want.final_flag) finals++;
     prev_end = cycle;
     if (want.stop || want.final_flag && !stopping) begin
       state = ST_IDLE;

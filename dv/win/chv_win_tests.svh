@@ -2,6 +2,7 @@ class win_tests;
   win_env env;
   virtual win_ctl_if ctl;
   int streams;
+  bit noise_on;
 
   function new(win_env env, virtual win_ctl_if ctl);
     this.env = env;
@@ -107,8 +108,6 @@ class win_tests;
   endtask
 
   // interrupt clears and register reads among the traffic
-  bit noise_on;
-
   task automatic host_noise();
     bit [14:0] regs[$] = '{REG_STATUS, REG_IRQ_STATUS, REG_ROUNDS_IN, REG_ROUNDS_DONE, REG_CNT_WINDOWS,
                            REG_CNT_STALE, REG_START_ERROR, REG_CFG_WINDOW, FRAME_BASE};
