@@ -117,6 +117,7 @@ class win_model;
   bit [7:0] irq_unknown;
   bit [7:0] irq_racing;
   int irq_unsure_until;
+  int settle_until;
   bit [31:0] cnt_rounds, cnt_bad, cnt_dropped, cnt_windows, cnt_failed, cnt_stale, cnt_timeouts;
 
   // tallies for the tests
@@ -169,6 +170,7 @@ class win_model;
     irq_unknown = 0;
     irq_racing = 0;
     irq_unsure_until = -1;
+    settle_until = -1;
     {cnt_rounds, cnt_bad, cnt_dropped, cnt_windows, cnt_failed, cnt_stale, cnt_timeouts} = 0;
   endfunction
 
@@ -293,7 +295,8 @@ class win_model;
   // predicted read data and the mask of its bits that are known now
   function void read(int cycle, bit [14:0] addr, output bit [31:0] data, output bit [1:0] resp, output bit [31:0] known);
     bit [14:0] offset = {addr[14:2], 2'b00};
-    bit quiet = !busy() && !stopping && !unsure(cycle);
+    // counters and STATUS may take a few cycles after the last transfer of an event
+    bit quiet = !busy() && !stopping && !unsure(cycle) && cycle > settle_until;
     data = 0;
     resp = mapped(addr) ? 2'b00 : 2'b10;
     known = 32'hffff_ffff;
@@ -491,6 +494,7 @@ class win_model;
     end
     round_beat_count++;
     if (!last) return text;
+    settle_until = cycle + 4;
     round_open = 0;
     if (!round_ring) begin
       cnt_dropped++;
@@ -650,6 +654,7 @@ class win_model;
     if (res_window && last && res_beats != expected_result_beats() - 1) res_early = 1;
     res_beats++;
     if (!last) return;
+    settle_until = cycle + 4;
     res_open = 0;
     if (!res_window) begin
       raise(IRQ_STALE, cycle, 3);
@@ -754,6 +759,7 @@ class win_model;
                        want.stop ? "the stop packet" : $sformatf("window %0d", want.window), data, last,
                        index < want.beats.size() ? want.beats[index] : 64'd0, index == want.beats.size() - 1);
     if (!last) return text;
+    settle_until = cycle + 4;
     void'(commits.pop_front());
     raise(IRQ_COMMIT, cycle);
     if (want.failed) raise(IRQ_FAILED, cycle);
