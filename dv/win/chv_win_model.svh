@@ -6,6 +6,7 @@ class win_packet;
   bit stop;
   bit final_flag;
   bit failed;
+  win_packet alt;
 endclass
 
 class win_write;
@@ -97,6 +98,8 @@ class win_model;
   int abort_deadline;
   bit abort_result;
   int prev_end;
+  int ref_end;
+  bit commit_started;
 
   // result packet in progress
   bit res_open;
@@ -166,6 +169,7 @@ class win_model;
     writes.delete();
     synd.delete();
     commits.delete();
+    commit_started = 0;
     irq_status = 0;
     irq_unknown = 0;
     irq_racing = 0;
@@ -429,6 +433,15 @@ class win_model;
     state = ST_STOP;
     stopping = 1;
     stops++;
+    // the empty end of a reference-only stream may not have begun while the reference loads
+    if (phase == PH_COMMIT && cur == null && commits.size() > 0 && commits[0].window < 0 && !commits[0].stop &&
+        !commit_started && cycle <= ref_end + round_beats() + 8) begin
+      commits[0].alt = new();
+      commits[0].alt.beats.push_back(64'(1) << 16 | 64'(1) << 17 | 64'(15) << 8);
+      commits[0].alt.beats.push_back(64'(t0));
+      commits[0].alt.stop = 1;
+      commits[0].alt.final_flag = 1;
+    end
     case (phase)
       PH_WAIT: stop_packet();
       PH_SUBMIT:
@@ -519,6 +532,7 @@ class win_model;
       reference = round_bad ? '0 : round_bits;
       ref_bad = round_bad;
       ref_loaded = 1;
+      ref_end = cycle;
       t0 = 1;
       prev_end = cycle + round_beats() + 8;
       if (last_seen && state == ST_RUN) end_without_window();
@@ -530,7 +544,7 @@ class win_model;
   // a stream whose only round is its reference
   function void end_without_window();
     win_packet packet = new();
-    packet.beats.push_back(64'(1) << 16 | 64'(15) << 8 | 64'(ref_bad) << 13);
+    packet.beats.push_back(64'(1) << 16 | 64'(15) << 8);
     packet.beats.push_back(64'(t0));
     packet.final_flag = 1;
     commits.push_back(packet);
@@ -753,6 +767,11 @@ class win_model;
     string text = "";
     if (commits.size() == 0) return $sformatf("commit beat %h not expected", data);
     want = commits[0];
+    if (index == 0 && want.alt != null && data != want.beats[0] && data == want.alt.beats[0]) begin
+      commits[0] = want.alt;
+      want = want.alt;
+    end
+    commit_started = !last;
     // a mismatch is reported and the packet still ends at the port's TLAST, to keep the model in step
     if (index >= want.beats.size() || data != want.beats[index] || last != (index == want.beats.size() - 1))
       text = $sformatf("commit beat %0d of %s: %h last %b, expected %h last %b", index,

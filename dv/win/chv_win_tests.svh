@@ -465,6 +465,40 @@ class win_tests;
     env.knobs.res_gap_pct = 10;
   endtask
 
+  // stops around the end of a stream: 0 while the final window's commit packet is held, 1 in the cycle
+  // after the TLAST of a reference round that is the stream's only round, 2 while the empty end packet
+  // of such a stream is held
+  task automatic stop_final();
+    for (int point = 0; point < 3; point++) begin
+      win_stream s = make(1);
+      win_model model = env.sb.model;
+      if (point == 0) begin
+        if (!s.randomize() with { bad_pct == 0; m <= 100; n <= 64; w inside {[2:4]}; rounds == w; ref_mode == 0;
+                                   w * (n + m) + m + pad <= VARS_MAX; })
+          win_log::error("stream randomize failed");
+      end else if (!s.randomize() with { bad_pct == 0; m <= 100; n <= 64; rounds == 1; ref_mode == 1;
+                                          w * (n + m) + m + pad <= VARS_MAX; })
+        win_log::error("stream randomize failed");
+      env.configure(s);
+      env.start_stream();
+      if (point != 1) env.knobs.commit_hold = 1;
+      env.queue_rounds(s, 0, s.rounds - 1, 0);
+      if (point == 1) begin
+        for (int guard = 0; guard < 100000 && model.rounds_in == 0; guard++) @(posedge ctl.clk);
+        env.write_reg(REG_STOP, 1, 0);
+      end else begin
+        for (int guard = 0; guard < 100000 && !(model.phase == model.PH_COMMIT && env.sb.synd_index == 0 &&
+                                              model.commits.size() > 0); guard++)
+          @(posedge ctl.clk);
+        env.wait_cycles(5);
+        env.write_reg(REG_STOP, 1, 0);
+        env.knobs.commit_hold = 0;
+      end
+      env.wait_end(100000);
+      env.check_registers();
+    end
+  endtask
+
   // a stop and a result header in the same cycle, with the header released at a sweep of offsets
   // from the STOP write until a header was accepted in the stop's own cycle
   task automatic stop_result();

@@ -164,6 +164,7 @@ module tb_win_top;
       "resets": tests.resets();
       "registers": tests.registers();
       "early_result": tests.early_result();
+      "stop_final": tests.stop_final();
       default: win_log::error($sformatf("unknown test %s", name));
     endcase
     finish_test(name);
