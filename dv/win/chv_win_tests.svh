@@ -416,6 +416,7 @@ class win_tests;
       env.responder.default_mode = point == 2 || point == 6 ? MODE_NONE : MODE_TRUE;
       env.knobs.res_delay = point == 2 ? 30 : 200;
       env.knobs.dec_b_delay = point == 1 || point == 6 ? 40 : 3;
+      env.knobs.dec_b_min = point == 1 || point == 6 ? 30 : 0;
       env.knobs.res_gap_pct = point == 3 ? 85 : 10;
       env.configure(s, 32'h300, point == 2 || point == 6 ? 1 : 0);
       env.start_stream();
@@ -428,6 +429,7 @@ class win_tests;
       env.responder.default_mode = MODE_TRUE;
       env.knobs.res_delay = 30;
       env.knobs.dec_b_delay = 3;
+      env.knobs.dec_b_min = 0;
     end
     run(make(1), 1);
     win_log::info($sformatf("stops while waiting for rounds %0d, submit %0d, job %0d, result %0d, timeout abort %0d, commit %0d",
