@@ -42,6 +42,10 @@ class win_scoreboard;
   bit [31:0] w_data;
   bit [14:0] ar_addr;
   bit [14:0] read_addr;
+  int aw_cycle;
+  int w_cycle;
+  int read_seen = -1;
+  bit read_open;
   bit [31:0] read_data;
   bit [31:0] read_known;
   bit [1:0] read_resp;
@@ -150,6 +154,8 @@ class win_scoreboard;
   function void reset_state();
     model.reset();
     have_previous = 0;
+    read_open = 0;
+    read_seen = -1;
     dec_open = 0;
     dec_aw_done = 0;
     dec_w_done = 0;
@@ -273,10 +279,23 @@ class win_scoreboard;
       model.read(cycle, ar_addr, read_data, read_resp, read_known);
     end
 
-    // host write performed in this cycle
-    if (s.aw_v && s.aw_r) aw_addr = s.aw_addr;
-    if (s.w_v && s.w_r) w_data = s.w_data;
+    // host write performed in this cycle; with no read beside it, that is the cycle after the later
+    // of its address and data was taken
+    if (s.aw_v && s.aw_r) begin
+      aw_addr = s.aw_addr;
+      aw_cycle = cycle;
+    end
+    if (s.w_v && s.w_r) begin
+      w_data = s.w_data;
+      w_cycle = cycle;
+    end
+    if (s.ar_v || read_open) read_seen = cycle;
+    if (s.ar_v && s.ar_r) read_open = 1;
+    if (s.r_v && s.r_r) read_open = 0;
     write_done = next.rst_n && next.b_v && !(s.b_v && !s.b_r);
+    if (write_done && read_seen < (aw_cycle > w_cycle ? w_cycle : aw_cycle) && cycle != (aw_cycle > w_cycle ? aw_cycle : w_cycle) + 1)
+      fail($sformatf("s_axil write %h performed in cycle %0d, its address taken in %0d and data in %0d", aw_addr, cycle,
+                     aw_cycle, w_cycle));
     perform_state = model.state;
     if (write_done && {aw_addr[14:2], 2'b00} == REG_IRQ_STATUS && win_model::mapped(aw_addr)) model.irq_clear(cycle, w_data[7:0]);
 
