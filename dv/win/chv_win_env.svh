@@ -396,6 +396,7 @@ class win_scoreboard;
     bit want;
     if (model.phase == model.PH_COMMIT || model.phase == model.PH_RESULT) last_decision = s.cycle;
     if (!s.round_v || s.round_r || s.cycle < 1) return;
+    if (model.state == ST_RUN && !model.round_open && model.slots_used() >= SLOTS) hit("ring_full");
     case (model.state)
       ST_IDLE, ST_STOP: want = 1;
       ST_RUN: want = model.round_open || model.last_seen ||

@@ -79,6 +79,15 @@ class win_tests;
       env.knobs.res_gap_pct = win_knobs::pick(0, 40);
       env.knobs.beat_gap_pct = win_knobs::pick(0, 40);
       env.knobs.round_gap = win_knobs::pick(0, 20);
+      env.knobs.res_delay = 30;
+      if ($urandom % 4 == 0) begin
+        // a slow decoder side and no gaps between rounds, so that the ring fills
+        env.knobs.synd_ready_pct = win_knobs::pick(5, 20);
+        env.knobs.commit_ready_pct = win_knobs::pick(5, 20);
+        env.knobs.res_delay = 300;
+        env.knobs.round_gap = 0;
+        env.knobs.beat_gap_pct = 0;
+      end
       if ($urandom % 6 == 0) begin
         // a reset in mid-stream
         env.configure(s, 32'h100 * $urandom_range(0, 15));
@@ -104,6 +113,7 @@ class win_tests;
       if ($urandom % 3 == 0) env.write_reg(REG_IRQ_STATUS, $urandom);
     end
     env.responder.random_modes = 0;
+    env.knobs.res_delay = 30;
     noise_on = 0;
   endtask
 
