@@ -294,7 +294,7 @@ module chv_win_seq (
         end
       end
       PH_COMMIT: begin
-        if (cmt_done && !cmt_header_only_reg && (stop_pending_reg || stop_now)) begin
+        if (cmt_done && !cmt_stop_reg && (stop_pending_reg || stop_now)) begin
           decide_stop = 1'b1;
         end
       end
@@ -425,7 +425,7 @@ module chv_win_seq (
             phase_reg <= PH_COMMIT;
           end
           if (phase_reg == PH_COMMIT && cmt_done) begin
-            if (cmt_header_only_reg || (cmt_final_reg && !stop_pending_reg && !stop_now)) begin
+            if (cmt_stop_reg || (cmt_final_reg && !stop_pending_reg && !stop_now)) begin
               state_reg <= `CHV_WIN_STATE_IDLE;
               stop_pending_reg <= 1'b0;
               phase_reg <= PH_WAIT;

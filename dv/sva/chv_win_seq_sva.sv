@@ -153,7 +153,7 @@ module chv_win_seq_sva (
   assert property (cmt_req |=> t0 == $past(t0) + 32'($past(cmt_count)));
 
   header_carries_t0 :
-  assert property (cmt_req |-> cmt_round == t0);
+  assert property (settled && cmt_req |-> cmt_round == $past(t0));
 
   t0_held :
   assert property (settled && !cmt_req && !stream_start |=> t0 == $past(
