@@ -746,7 +746,7 @@ class win_model;
     if (synd.size() == 0) return $sformatf("syndrome beat %h user %h not expected", data, user);
     want = synd[0];
     real_data = index < want.beats.size() ? want.beats[index] : 64'd0;
-    real_ok = want.dead < 0 || presented <= want.dead + 1;
+    real_ok = want.dead < 0 || presented <= want.dead;
     zero_ok = want.dead >= 0 && presented > want.dead;
     if (user != want.user || last != (index == want.beats.size() - 1))
       text = $sformatf("syndrome beat %0d of window %0d: user %h last %b, expected %h %b", index, want.window,
