@@ -63,7 +63,7 @@ bind chv_win_regs chv_win_regs_sva u_regs_sva (
 
 bind chv_axil_slave chv_axil_slave_sva #(
     .GRANT_STAGE(GRANT_STAGE)
-) u_axil_sva (
+) u_win_axil_sva (
     .clk           (clk),
     .rst_n         (rst_n),
     .s_axil_awvalid(s_axil_awvalid),
