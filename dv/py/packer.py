@@ -131,6 +131,8 @@ class GroupWindow:
         found.append((base + 2 * size + g[0] * m + g[1], self.block(t, MEASURE, g), self.position(g)))
         if t > 0:
             found.append((base - size + g[0] * m + g[1], self.block(t - 1, MEASURE, g), self.position(g)))
+        elif getattr(self.window, "edge_base", None) is not None:
+            found.append((self.window.edge_base + g[0] * m + g[1], self.block(-1, MEASURE, g), self.position(g)))
         return found
 
     def disjoint(self, first, second):
