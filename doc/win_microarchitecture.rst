@@ -89,7 +89,9 @@ Signal              From, to             Meaning
                                          running
 ``seq_state``       seq, regs, intake,   ``STATE_IDLE``, ``STATE_RUN`` or
                     top                  ``STATE_STOP``; regs reports
-                                         ``STATE_CHECK`` while ``checking``
+                                         ``STATE_CHECK`` while ``checking``;
+                                         combinational, ``STATE_STOP`` from
+                                         cycle p
 ==================  ===================  ======================================
 
 Intake and ring
@@ -99,7 +101,9 @@ Intake and ring
 Signal                From, to             Meaning
 ====================  ===================  ====================================
 ``t0``                seq, intake, regs    first round not committed,
-                                           ``ROUND_W`` bits
+                                           ``ROUND_W`` bits; in reference
+                                           mode 1 from the cycle after the
+                                           reference round's ``TLAST``
 ``rounds_in``         intake, regs         rounds whose first beat was taken
 ``rounds_done``       intake, seq          rounds whose ``TLAST`` was taken
 ``last_received``     intake, seq, regs    the round with the last flag is
@@ -127,7 +131,9 @@ Window, submit and timeout
 Signal                From, to             Meaning
 ====================  ===================  ====================================
 ``sub_req``           seq, submit          write the tag to ``JOB_SUBMIT``
-                                           (``sub_abort`` low) or ``ABORT``
+                                           (``sub_abort`` low) or ``ABORT``;
+                                           combinational in the formation
+                                           cycle for a submit
 ``sub_abort``,        seq, submit          held with ``sub_req``
 ``sub_tag``
 ``sub_ready``         submit, seq          no write in progress
@@ -164,10 +170,13 @@ Signal                From, to             Meaning
 ``build_tag``         seq, build           window tag
 ``build_ready``       build, seq           no packet or load in progress
 ``build_done``        build, seq           packet's last beat sent or load
-                                           finished
+                                           finished (the boundary is whole
+                                           from the next cycle)
 ``build_busy``        build, regs          a packet is in progress
-``job_dead``          seq, build           level: complete the current packet
-                                           with zero beats
+``job_dead``          seq, build           level, combinational: complete the
+                                           current packet with zero beats;
+                                           high from the cycle of the header,
+                                           the timeout or the stop
 ``reference``         commit, build        ``M_ROUND_MAX`` bits
 ``boundary``          build, commit        ``M_ROUND_MAX`` bits
 ``ring_rd_en``,       build, top           ring read port, enable and address
@@ -179,17 +188,27 @@ The build reads one ring word a cycle, round after round, each round starting
 on a new word: ``ceil(m / 64)`` reads a round for W rounds. A word of a round
 past ``build_real``, or of a slot whose ``slot_bad`` is set, is not read; its
 raw value is the previous register's word. The events word ``raw XOR prev``,
-cut to the round's m bits, enters a 128-bit packer at bit offset ``r m + 64
+cut to the round's m bits, enters a 192-bit packer at bit offset ``r m + 64
 w`` of the packet, and a beat leaves the packer whenever 64 bits are ready or
-the packet's last bit is in. The packer stalls the reads while
-``m_axis_synd`` is not ready, with a skid for the read in flight. A read
-takes one cycle, so the read pipeline is ring address, ring data, events and
-packer, and the packet ends at most four cycles after its last read.
+the packet's last bit is in. The packer takes a word while it holds at most
+128 bits, so the reads stall on its fill register alone and not on
+``m_axis_synd_tready`` within the cycle, and a skid keeps the read in flight.
+A read takes one cycle, so the read pipeline is ring address, ring data,
+events and packer, and the packet ends at most four cycles after its last
+read.
 
-When ``job_dead`` is high, the build stops reading and capturing and sends
-the remaining beats of the packet as zeros. ``build_ready`` stays low until
+When ``job_dead`` is high, the next beat of the packet is zero, and from the
+following cycle the build stops reading and capturing and sends the remaining
+beats as zeros. ``build_ready`` stays low until
 that packet has ended, so a held packet holds back the next window's packet
 but not its submit.
+
+The sequencer can form a window while the previous window's packet has not
+started behind a held one. That packet's job is dead by then, so the
+sequencer parks only its tag, up to three, and later starts it with
+``job_dead`` high. Packets leave in window order and none is dropped, not even
+by a stop. With three tags parked and the latest window's packet not started,
+four packets wait and no window is formed.
 
 A reference load is accepted while a dead packet of an earlier stream is
 still presented, because in reference mode the decoder takes that packet only
@@ -209,6 +228,8 @@ Signal                From, to             Meaning
                                            timeout cycle
 ``job_tag``           seq, scatter         outstanding tag
 ``job_commit``        seq, scatter         C' of the outstanding window
+``header_accept``     scatter, seq         combinational: the job's first beat
+                                           is taken in this cycle
 ``res_header``        scatter, seq         the job's first beat was accepted,
                                            in the cycle after its transfer
 ``res_done``          scatter, seq         the job's packet has been processed
@@ -271,11 +292,16 @@ Signal                From, to             Meaning
 ``frame_word``        commit, regs         combinational, 32 bits
 ====================  ===================  ====================================
 
+The registers set the interrupt bits in the ``cmt_done`` cycle but count the
+packet in ``CNT_WINDOWS``, ``CNT_FAILED`` and ``CNT_TIMEOUTS`` one cycle later,
+because ``cmt_done`` follows ``m_axis_commit_tready`` late in its cycle.
+
 In the ``cmt_req`` cycle a corrected window's update is XORed into the frame
 and the boundary is copied into the reference. The packet then sends the two
 header beats and the update beats (zeros for a failed window) from the update
-register, one a cycle, and the update register is cleared in the cycle of the
-last beat.
+register, one a cycle. The update register is cleared in the cycle after the
+last beat, so that ``m_axis_commit_tready`` does not reach every update bit,
+and neither a toggle nor a corrected commit can come in that cycle.
 
 Start check
 -----------

@@ -66,6 +66,8 @@ module chv_vnu #(
   localparam WORD_W = 64;
   localparam GROUP = WORD_W / LANES;
   localparam ROW_BITS = VAR_W - BANK_W;
+  localparam LANE_W = BANK_W;
+  localparam FIND_W = 1 + BROW_W + LANE_W;
   localparam FLAG_W = 3 + DESC_W;
   localparam OFFER_W = 1 + COUNT_W;
 
@@ -146,6 +148,9 @@ module chv_vnu #(
   reg  [           LANES-1:0] rd_bank_active_reg;
   reg  [           LANES-1:0] rd_bank_first_reg;
   reg  [    LANES*BROW_W-1:0] rd_bank_row_reg;
+  reg  [    LANES*LANE_W-1:0] rd_bank_lane_reg;
+  reg  [           LANES-1:0] rd_forward_hit_reg;
+  reg  [    LANES*LANE_W-1:0] rd_forward_lane_reg;
 
   // SC stage registers
   reg  [    LANES*POST_W-1:0] sc_post_old_reg;
@@ -159,6 +164,7 @@ module chv_vnu #(
   reg  [    LANES*DESC_W-1:0] sc_lane_desc_reg;
   reg  [           LANES-1:0] sc_bank_active_reg;
   reg  [    LANES*BROW_W-1:0] sc_bank_row_reg;
+  reg  [    LANES*LANE_W-1:0] sc_bank_lane_reg;
 
   // WB stage registers
   reg  [       LANES*Q_W-1:0] wb_q_reg;
@@ -172,6 +178,7 @@ module chv_vnu #(
   reg  [    LANES*DESC_W-1:0] wb_lane_desc_reg;
   reg  [           LANES-1:0] wb_bank_active_reg;
   reg  [    LANES*BROW_W-1:0] wb_bank_row_reg;
+  reg  [    LANES*LANE_W-1:0] wb_bank_lane_reg;
 
   // PA stage registers
   reg                         pa_parity_reg;
@@ -199,6 +206,8 @@ module chv_vnu #(
   wire [     LANES*LANES-1:0] de_lane_sel;
   wire [     LANES*LANES-1:0] de_bank_sel;
   wire [     LANES*LANES-1:0] rd_lane_sel;
+  wire [     LANES*LANES-1:0] rd_next_sel;
+  wire [     LANES*LANES-1:0] rd_forward_sel;
   wire [     LANES*LANES-1:0] wb_lane_sel;
   wire [     LANES*LANES-1:0] wb_bank_sel;
   wire [     LANES*LANES-1:0] pa_lane_sel;
@@ -210,10 +219,12 @@ module chv_vnu #(
   wire [    LANES*BROW_W-1:0] de_bank_row;
   wire [           LANES-1:0] de_bank_active;
   wire [           LANES-1:0] de_bank_first;
+  wire [    LANES*LANE_W-1:0] de_bank_lane;
   wire [LANES*(POST_W+1)-1:0] rd_bank_data;
   wire [LANES*(POST_W+1)-1:0] rd_lane_data;
   wire [LANES*(POST_W+1)-1:0] wb_lane_data;
   wire [LANES*(POST_W+1)-1:0] wb_bank_data;
+  wire [LANES*(POST_W+1)-1:0] rd_forward_data;
   wire [    LANES*FLAG_W-1:0] pa_lane_flags;
   wire [    LANES*FLAG_W-1:0] pa_bank_flags;
   wire [   LANES*OFFER_W-1:0] os_bank_offer;
@@ -226,6 +237,11 @@ module chv_vnu #(
   wire [           LANES-1:0] rd_prev_hd;
   wire [           LANES-1:0] wb_hd_new;
   wire [           LANES-1:0] wb_late;
+
+  // same-row forward
+  wire [    LANES*FIND_W-1:0] wb_next_bank;
+  wire [    LANES*FIND_W-1:0] rd_next_found;
+  wire                        wb_forward;
 
   // per-bank signals
   wire [           LANES-1:0] rd_bank_pending;
@@ -292,6 +308,25 @@ module chv_vnu #(
       .data_out(de_bank_first)
   );
 
+  // lane of each bank, a row names each bank at most once
+  generate
+    for (bank = 0; bank < LANES; bank = bank + 1) begin : g_de_bank_lane
+      reg     [LANE_W-1:0] source;
+      integer              source_index;
+
+      always @* begin
+        source = {LANE_W{1'b0}};
+        for (source_index = 0; source_index < LANES; source_index = source_index + 1) begin
+          if (de_bank_sel[bank*LANES+source_index]) begin
+            source = source | source_index[LANE_W-1:0];
+          end
+        end
+      end
+
+      assign de_bank_lane[bank*LANE_W+:LANE_W] = source;
+    end
+  endgenerate
+
   always @(posedge clk) begin
     if (rd_load) begin
       rd_lane_var_reg    <= de_lane_var;
@@ -302,11 +337,65 @@ module chv_vnu #(
       rd_bank_active_reg <= de_bank_active;
       rd_bank_first_reg  <= de_bank_first;
       rd_bank_row_reg    <= de_bank_row;
+      rd_bank_lane_reg   <= de_bank_lane;
     end
   end
 
-  // RD: posterior and h through the read crossbar
-  assign rd_stall = rd_valid & ~rd_parity & (|rd_bank_hazard);
+  // Each RD lane finds the WB lane with its variable one cycle ahead, on the rows that RD and WB
+  // will hold, so the posterior loop passes a single select. A stalled RD row meets the row that
+  // WB takes from SC, and a hold keeps both rows.
+  generate
+    for (bank = 0; bank < LANES; bank = bank + 1) begin : g_forward_bank
+      assign wb_next_bank[bank*FIND_W+:FIND_W] = wb_load ? {
+        sc_bank_active_reg[bank],
+        sc_bank_row_reg[bank*BROW_W+:BROW_W],
+        sc_bank_lane_reg[bank*LANE_W+:LANE_W]
+      } : {
+        wb_bank_active_reg[bank],
+        wb_bank_row_reg[bank*BROW_W+:BROW_W],
+        wb_bank_lane_reg[bank*LANE_W+:LANE_W]
+      };
+    end
+
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_forward
+      wire [ VAR_W-1:0] var_next;
+      wire              active_next;
+      wire              found_active;
+      wire [BROW_W-1:0] found_row;
+      wire [LANE_W-1:0] found_lane;
+
+      assign var_next = rd_load ? de_lane_var[lane*VAR_W+:VAR_W] :
+          rd_lane_var_reg[lane*VAR_W+:VAR_W];
+      assign active_next = rd_load ? de_lane_valid[lane] : rd_lane_active_reg[lane];
+      assign rd_next_sel[lane*LANES+:LANES] = LANE_ONE << var_next[BANK_W-1:0];
+      assign {found_active, found_row, found_lane} = rd_next_found[lane*FIND_W+:FIND_W];
+
+      always @(posedge clk) begin
+        rd_forward_hit_reg[lane] <= active_next & found_active &
+            (found_row == var_next[VAR_W-1:BANK_W]);
+        rd_forward_lane_reg[lane*LANE_W+:LANE_W] <= found_lane;
+      end
+
+      assign rd_forward_sel[lane*LANES+:LANES] = rd_forward_hit_reg[lane] ?
+          (LANE_ONE << rd_forward_lane_reg[lane*LANE_W+:LANE_W]) : {LANES{1'b0}};
+    end
+  endgenerate
+
+  chv_vnu_xbar #(
+      .PORTS(LANES),
+      .WIDTH(FIND_W)
+  ) u_find_xbar (
+      .sel     (rd_next_sel),
+      .data_in (wb_next_bank),
+      .data_out(rd_next_found)
+  );
+
+  // pipe_adv_back is left out of the forward to keep it off the posterior loop, which is safe
+  // because RD never advances while WB is held
+  assign wb_forward = wb_valid & ~wb_parity;
+
+  // RD: posterior and h through the read crossbar or the forward
+  assign rd_stall   = rd_valid & ~rd_parity & (|rd_bank_hazard);
 
   chv_vnu_xbar #(
       .PORTS(LANES),
@@ -315,6 +404,15 @@ module chv_vnu #(
       .sel     (rd_lane_sel),
       .data_in (rd_bank_data),
       .data_out(rd_lane_data)
+  );
+
+  chv_vnu_xbar #(
+      .PORTS(LANES),
+      .WIDTH(POST_W + 1)
+  ) u_forward_xbar (
+      .sel     (rd_forward_sel),
+      .data_in (wb_lane_data),
+      .data_out(rd_forward_data)
   );
 
   // forcing steps for a negative and for a non-negative base, prior -32 taken as -31
@@ -331,6 +429,10 @@ module chv_vnu #(
       wire                     first;
       wire                     restored;
       wire                     forced;
+      wire                     forward;
+      wire                     forward_post;
+      wire                     forward_hd;
+      wire        [POST_W-1:0] base;
       wire        [POST_W-1:0] post;
       wire        [ MSG_W-1:0] r_old;
       wire signed [   Q_W-1:0] r_wide;
@@ -342,8 +444,13 @@ module chv_vnu #(
       assign restored = rd_restore & first;
       assign forced = rd_force_en & first & (rd_lane_var_reg[lane*VAR_W+:VAR_W] == force_var);
 
-      assign post = restored ? rd_snap_post[lane*POST_W+:POST_W] :
+      // restored lanes never take the forward, so it is the last select before the subtraction
+      assign forward = wb_forward & rd_forward_hit_reg[lane];
+      assign forward_post = forward & ~restored;
+      assign forward_hd = forward & rd_forward_data[lane*(POST_W+1)+POST_W];
+      assign base = restored ? rd_snap_post[lane*POST_W+:POST_W] :
           rd_lane_data[lane*(POST_W+1)+:POST_W];
+      assign post = forward_post ? rd_forward_data[lane*(POST_W+1)+:POST_W] : base;
       assign rd_post_base[lane*POST_W+:POST_W] = post;
 
       // The forcing step has the opposite sign to the base and is at most 62, so the forced
@@ -357,7 +464,8 @@ module chv_vnu #(
 
       assign rd_q[lane*Q_W+:Q_W] = q;
       assign rd_hd_old[lane] = post[POST_W-1];
-      assign rd_prev_hd[lane] = rd_lane_data[lane*(POST_W+1)+POST_W];
+      assign rd_prev_hd[lane] = forward_hd ? rd_forward_data[lane*(POST_W+1)+POST_W-1] :
+          rd_lane_data[lane*(POST_W+1)+POST_W];
     end
   endgenerate
 
@@ -374,6 +482,7 @@ module chv_vnu #(
       sc_lane_desc_reg   <= rd_lane_desc_reg;
       sc_bank_active_reg <= rd_bank_active_reg;
       sc_bank_row_reg    <= rd_bank_row_reg;
+      sc_bank_lane_reg   <= rd_bank_lane_reg;
     end
   end
 
@@ -394,6 +503,7 @@ module chv_vnu #(
       wb_lane_desc_reg   <= sc_lane_desc_reg;
       wb_bank_active_reg <= sc_bank_active_reg;
       wb_bank_row_reg    <= sc_bank_row_reg;
+      wb_bank_lane_reg   <= sc_bank_lane_reg;
     end
   end
 
@@ -525,7 +635,6 @@ module chv_vnu #(
       wire                  wb_en;
       wire                  set_en;
       wire                  bypass;
-      wire                  bypass_hd;
       wire                  os_first;
       wire                  os_last;
       wire                  os_flip;
@@ -547,13 +656,9 @@ module chv_vnu #(
       assign wb_en = wb_write & wb_bank_active_reg[bank];
       assign set_en = rd_advance & rd_bank_active_reg[bank];
 
-      // pipe_adv_back is left out of the data bypass to keep it off the posterior loop, which is
-      // safe because rd never advances while wb is held
-      assign bypass = wb_valid & ~wb_parity & wb_bank_active_reg[bank] & (wb_row == rd_row);
-      assign bypass_hd = bypass & wb_last;
-      assign rd_bank_data[bank*(POST_W+1)+:POST_W+1] = {
-        bypass_hd ? wb_post[POST_W-1] : stored_hd, bypass ? wb_post : stored_post
-      };
+      // the data comes through the lane forward, the bank match only clears the stall
+      assign bypass = wb_forward & wb_bank_active_reg[bank] & (wb_row == rd_row);
+      assign rd_bank_data[bank*(POST_W+1)+:POST_W+1] = {stored_hd, stored_post};
       assign rd_bank_bypass[bank] = bypass & pipe_adv_back;
       assign rd_bank_restored[bank] = rd_restore & rd_bank_first_reg[bank];
       assign rd_bank_hazard[bank] = rd_bank_active_reg[bank] & ~rd_bank_restored[bank] &

@@ -84,8 +84,11 @@ module chv_win_seq (
   localparam SLOT_W = `CHV_WIN_SLOT_W;
   localparam W_MAX = `CHV_WIN_W_MAX;
   localparam TIMER_W = `CHV_WIN_TIMEOUT_W + 8;
+  // Three parked tags and the latest window's own packet make the four packets
+  // that may wait behind a presented one.
   localparam HELD = 4;
   localparam HELD_W = 2;
+  localparam HELD_LIMIT = 3;
 
   // window phases
   localparam PHASE_W = 4;
@@ -164,22 +167,29 @@ module chv_win_seq (
   wire running = (state_reg == `CHV_WIN_STATE_RUN);
   wire stop_now = stop_req & running;
 
-  // rounds in the ring past t0, and the window they allow
-  wire [ROUND_W-1:0] avail = rounds_done - t0_reg;
-  wire avail_full = (avail >= {{(ROUND_W - W_W) {1'b0}}, cfg_w});
-  wire avail_over = (avail > {{(ROUND_W - W_W) {1'b0}}, cfg_w});
-  wire avail_none = (avail == {ROUND_W{1'b0}});
-  wire final_window = last_received & ~avail_over;
-  wire [W_W-1:0] final_count = avail[W_W-1:0];
+  // Rounds in the ring past t0, from registered copies, so that the formation
+  // does not follow the 32-bit difference in its own cycle. Rounds only arrive,
+  // so a copy one cycle old gives a window that was already formable. A copy
+  // taken as t0 moved is stale and waits one more cycle.
+  reg [ROUND_W-1:0] avail_reg;
+  reg last_reg;
+  reg t0_moved_reg;
 
-  wire in_wait = (phase_reg == PH_WAIT) & running;
-  wire ref_arrived = ref_pending_reg & ~avail_none;
+  wire avail_full = (avail_reg >= {{(ROUND_W - W_W) {1'b0}}, cfg_w});
+  wire avail_over = (avail_reg > {{(ROUND_W - W_W) {1'b0}}, cfg_w});
+  wire avail_none = (avail_reg == {ROUND_W{1'b0}});
+  wire final_window = last_reg & ~avail_over;
+  wire [W_W-1:0] final_count = avail_reg[W_W-1:0];
+
+  wire in_wait = (phase_reg == PH_WAIT) & running & ~t0_moved_reg;
+  // while the reference round is pending rounds_done is 0 or 1
+  wire ref_arrived = ref_pending_reg & rounds_done[0];
   wire ref_start = in_wait & ~stop_req & ref_arrived;
   wire [ROUND_W-1:0] t0_now = ref_arrived ? {{(ROUND_W - 1) {1'b0}}, 1'b1} : t0_reg;
-  wire empty_end = ~ref_pending_reg & last_received & avail_none;
-  wire held_full = (held_count_reg == HELD);
+  wire empty_end = ~ref_pending_reg & last_reg & avail_none;
+  wire held_full = (held_count_reg == HELD_LIMIT);
   wire held_any = (held_count_reg != {(HELD_W + 1) {1'b0}});
-  wire form = in_wait & ~ref_pending_reg & ~empty_end & (avail_full | last_received) & sub_ready &
+  wire form = in_wait & ~ref_pending_reg & ~empty_end & (avail_full | last_reg) & sub_ready &
       ~(packet_pending_reg & held_full) & ~stop_req;
 
   // Packets go out in window order. A window formed while the previous window's
@@ -216,15 +226,17 @@ module chv_win_seq (
     end
   end
 
-  // stale result of the job a stop aborted
-  wire                        stale_match = res_stale & (res_stale_tag == win_tag_reg);
+  // A stale packet ends the wait after a stop-abort only if it ended after cycle
+  // p, so that a rejection drained before the job was outstanding does not count.
+  wire stale_match = res_stale & (res_stale_tag == win_tag_reg) &
+      (state_reg == `CHV_WIN_STATE_STOP);
 
   // decision inputs, latched into the commit fields
-  reg                         decide;
-  reg                         decide_stop;
-  reg                         decide_empty;
-  reg                         decide_header;
-  reg  [`CHV_WIN_CAUSE_W-1:0] decide_cause;
+  reg decide;
+  reg decide_stop;
+  reg decide_empty;
+  reg decide_header;
+  reg [`CHV_WIN_CAUSE_W-1:0] decide_cause;
 
   always @* begin
     decide = 1'b0;
@@ -350,7 +362,6 @@ module chv_win_seq (
             cur_dead_reg <= 1'b0;
             build_current_reg <= 1'b0;
             stale_seen_reg <= 1'b0;
-            sub_req_reg <= 1'b1;
             sub_abort_reg <= 1'b0;
             phase_reg <= PH_SUBMIT;
           end
@@ -448,6 +459,18 @@ module chv_win_seq (
         cur_dead_reg <= 1'b1;
         build_current_reg <= 1'b0;
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      avail_reg <= {ROUND_W{1'b0}};
+      last_reg <= 1'b0;
+      t0_moved_reg <= 1'b1;
+    end else begin
+      avail_reg <= rounds_done - t0_reg;
+      last_reg <= last_received;
+      t0_moved_reg <= cmt_req_reg | ref_start | stream_start;
     end
   end
 
@@ -595,9 +618,11 @@ module chv_win_seq (
   // t0 is 1 from the cycle after the reference round's TLAST, before its load
   assign t0 = t0_now;
   assign next_tag = counter_reg;
-  assign sub_req = sub_req_reg;
-  assign sub_abort = sub_abort_reg;
-  assign sub_tag = win_tag_reg;
+  // The submit is requested in the formation cycle itself, so that its write is
+  // presented in the next cycle and a stop in that cycle finds it in progress.
+  assign sub_req = form | sub_req_reg;
+  assign sub_abort = ~form & sub_abort_reg;
+  assign sub_tag = form ? counter_reg : win_tag_reg;
   assign build_start = build_start_reg;
   assign build_slot = build_slot_reg;
   assign build_real = build_real_reg;

@@ -137,6 +137,8 @@ bind chv_win_seq chv_win_seq_sva u_seq_sva (
     .header_accept(header_accept),
     .state_reg(state_reg),
     .phase(phase_reg),
+    .held_count_reg(held_count_reg),
+    .packet_pending_reg(packet_pending_reg),
     .timeout_now(timeout_now)
 );
 
@@ -191,7 +193,6 @@ bind chv_win_scatter chv_win_scatter_sva u_scatter_sva (
     .map_rd_en(map_rd_en),
     .map_rd_addr(map_rd_addr),
     .map_rd_data(map_rd_data),
-    .live_reg(live_reg),
     .hold_reg(hold_reg),
     .hold_beat_reg(hold_beat_reg)
 );

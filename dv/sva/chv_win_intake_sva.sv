@@ -180,9 +180,23 @@ module chv_win_intake_sva (
   write_slot_of_newest_round :
   assert property (ring_wr_en |-> ring_wr_addr[WORD_W+:SLOT_W] == rounds_in[SLOT_W-1:0] - 1'b1);
 
-  // the slot's previous round, rounds_in - 65, is committed
+  // the slot's previous round, rounds_in - 65, is committed. The round written may already be free,
+  // because the reference round's slot is freed in the cycle its last word is written.
   write_to_free_slot :
-  assert property (ring_wr_en |-> in_use <= 32'(SLOTS) && in_use != 32'd0);
+  assert property (ring_wr_en |-> in_use <= 32'(SLOTS));
+
+  // cases the tests should reach
+  covers_full_ring :
+  cover property (settled && !active && s_axis_round_tvalid && !s_axis_round_tready && !checking);
+
+  covers_short_round :
+  cover property (round_bad && $past(beat_now + 32'd1 < words));
+
+  covers_long_round :
+  cover property (round_bad && $past(beat_now + 32'd1 > words));
+
+  covers_dropped_round :
+  cover property (round_dropped);
 
 endmodule
 
