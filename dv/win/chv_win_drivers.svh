@@ -6,6 +6,7 @@ class win_knobs;
   int commit_ready_pct = 80;
   int dec_ready_pct = 70;
   int dec_b_delay = 3;
+  int dec_b_min = 0;
   int res_delay = 30;
   int res_gap_pct = 10;
   bit commit_hold;
@@ -253,6 +254,47 @@ class win_axil_master;
     do @(posedge vif.clk); while (!(vif.bready && vif.bvalid && ctl.rst_n) && ctl.resets == epoch);
     resp = ctl.resets == epoch ? vif.bresp : 2'b11;
     vif.bready <= 0;
+    lock.put();
+  endtask
+
+  // a write and a read offered in the same cycle, so that both wait together
+  task automatic write_and_read(bit [14:0] write_addr, bit [31:0] write_data, bit [14:0] read_addr,
+                                output bit [31:0] data);
+    int epoch;
+    lock.get();
+    epoch = ctl.resets;
+    vif.awaddr <= write_addr;
+    vif.wdata <= write_data;
+    vif.wstrb <= 4'hf;
+    vif.araddr <= read_addr;
+    vif.awvalid <= 1;
+    vif.wvalid <= 1;
+    vif.arvalid <= 1;
+    vif.bready <= 1;
+    vif.rready <= 1;
+    fork
+      begin
+        do @(posedge vif.clk); while (!(vif.awvalid && vif.awready) && ctl.resets == epoch);
+        vif.awvalid <= 0;
+      end
+      begin
+        do @(posedge vif.clk); while (!(vif.wvalid && vif.wready) && ctl.resets == epoch);
+        vif.wvalid <= 0;
+      end
+      begin
+        do @(posedge vif.clk); while (!(vif.arvalid && vif.arready) && ctl.resets == epoch);
+        vif.arvalid <= 0;
+      end
+      begin
+        do @(posedge vif.clk); while (!(vif.bvalid && vif.bready) && ctl.resets == epoch);
+        vif.bready <= 0;
+      end
+      begin
+        do @(posedge vif.clk); while (!(vif.rvalid && vif.rready) && ctl.resets == epoch);
+        data = vif.rdata;
+        vif.rready <= 0;
+      end
+    join
     lock.put();
   endtask
 
@@ -654,7 +696,7 @@ class win_responder;
           abort(data[7:0]);
           resp = $urandom % 8 == 0 ? 2'b10 : 2'b00;
         end else resp = 2'b10;
-        repeat (win_knobs::pick(0, knobs.dec_b_delay)) @(posedge ctl.clk);
+        repeat (win_knobs::pick(knobs.dec_b_min, knobs.dec_b_delay)) @(posedge ctl.clk);
         if (ctl.resets == epoch) begin
           dec.bresp <= resp;
           dec.bvalid <= 1;

@@ -41,6 +41,10 @@ class win_scoreboard;
   bit [14:0] aw_addr;
   bit [31:0] w_data;
   bit [14:0] ar_addr;
+  bit [14:0] read_addr;
+  bit [31:0] read_data;
+  bit [31:0] read_known;
+  bit [1:0] read_resp;
   bit [14:0] last_write_addr;
   bit [31:0] last_write_data;
   int reads_checked;
@@ -57,6 +61,7 @@ class win_scoreboard;
   int commit_index;
   bit [63:0] commit_beats[$];
   int irq_want = -1;
+  int res_owed;
   int irq_next = -1;
   bit previous_irq;
   int last_decision = -1000;
@@ -80,7 +85,14 @@ class win_scoreboard;
   // coverage samples
   int cov_cause, cov_count, cov_stop_phase = -1, cov_start_code = -1;
   bit cov_final, cov_bad, cov_corrected, cov_stop;
+  int cov_short;
   int cov_m, cov_w, cov_c;
+  int cov_offset;
+  int stop_cycle = -100;
+  int header_cycle = -100;
+  int offsets_seen[3];
+  int stop_phases[9];
+  int final_short[4];
   bit cov_ref;
 
   covergroup window_cg;
@@ -89,7 +101,16 @@ class win_scoreboard;
     bad_cp: coverpoint cov_bad;
     stop_cp: coverpoint cov_stop;
     count_cp: coverpoint cov_count { bins zero = {0}; bins one = {1}; bins mid = {[2:W_MAX-1]}; bins max = {W_MAX}; }
+    short_cp: coverpoint cov_short iff (cov_final && !cov_stop) {
+      bins below_c = {1};
+      bins below_w = {2};
+      bins below_both = {3};
+    }
     cause_final: cross cause_cp, final_cp;
+  endgroup
+
+  covergroup offset_cg;
+    offset_cp: coverpoint cov_offset { bins early = {-1}; bins same = {0}; bins late = {1}; }
   endgroup
 
   covergroup stream_cg;
@@ -101,7 +122,14 @@ class win_scoreboard;
 
   covergroup event_cg;
     start_cp: coverpoint cov_start_code { bins code[] = {[0:12]}; }
-    stop_cp: coverpoint cov_stop_phase { bins phase[] = {[0:7]}; }
+    stop_cp: coverpoint cov_stop_phase {
+      bins waiting = {0};
+      bins submit = {1};
+      bins job = {2};
+      bins result = {3};
+      bins timeout = {4};
+      bins commit = {7};
+    }
   endgroup
 
 
@@ -118,6 +146,7 @@ class win_scoreboard;
     window_cg = new();
     stream_cg = new();
     event_cg = new();
+    offset_cg = new();
   endfunction
 
   function void reset_state();
@@ -133,6 +162,7 @@ class win_scoreboard;
     commit_beats.delete();
     irq_want = -1;
     irq_next = -1;
+    res_owed = 0;
     bound_win = null;
   endfunction
 
@@ -224,6 +254,14 @@ class win_scoreboard;
                        model.irq_status, model.irq_enable));
     end
 
+    // a read is performed in the cycle before its response is first valid, and sees the registers
+    // of that cycle, so a write waiting beside it is not seen
+    if (s.ar_v && s.ar_r) ar_addr = s.ar_addr;
+    if (next.rst_n && next.r_v && !(s.r_v && !s.r_r)) begin
+      read_addr = ar_addr;
+      model.read(cycle, ar_addr, read_data, read_resp, read_known);
+    end
+
     // host write performed in this cycle
     if (s.aw_v && s.aw_r) aw_addr = s.aw_addr;
     if (s.w_v && s.w_r) w_data = s.w_data;
@@ -232,6 +270,10 @@ class win_scoreboard;
 
     bound_cycle(s);
     check_round_ready(s);
+    if (cycle >= 2 && s.res_r != (res_owed == 0))
+      fail($sformatf("s_axis_res_tready %b in cycle %0d, %0d extra cycles owed for the last correction beat", s.res_r,
+                     cycle, res_owed));
+    if (res_owed > 0) res_owed--;
 
     // transfers
     if (s.round_v && s.round_r) begin
@@ -240,8 +282,15 @@ class win_scoreboard;
       if (s.round_last) note($sformatf("round packet ends in cycle %0d, %s", cycle, model.round_ring ? "ring" : "dropped"));
     end
     if (s.res_v && s.res_r) begin
-      if (!model.res_open) note($sformatf("result packet tag %h starts in cycle %0d: %h", s.res_user, cycle, s.res_data));
+      if (!model.res_open) begin
+        note($sformatf("result packet tag %h starts in cycle %0d: %h", s.res_user, cycle, s.res_data));
+        if (model.cur != null && s.res_user == model.cur.tag) begin
+          header_cycle = cycle;
+          header_offset(header_cycle - stop_cycle);
+        end
+      end
       model.res_beat(cycle, s.res_data, s.res_user, s.res_last);
+      res_owed = model.beat_extra;
     end
     if (s.synd_v && synd_presented < 0) note($sformatf("syndrome beat %0d presented in cycle %0d, user %h", synd_index, cycle, s.synd_user));
     if ((s.dec_aw_v || s.dec_w_v) && !dec_open) begin
@@ -295,6 +344,9 @@ class win_scoreboard;
       if (offset == REG_STOP && model.state == ST_RUN) begin
         cov_stop_phase = model.phase;
         event_cg.sample();
+        stop_phases[model.phase]++;
+        stop_cycle = cycle + 1;
+        header_offset(header_cycle - stop_cycle);
       end
       last_write_addr = aw_addr;
       last_write_data = w_data;
@@ -302,8 +354,7 @@ class win_scoreboard;
       fail(model.host_write(cycle + 1, aw_addr, w_data, resp));
       writes_checked++;
     end
-    if (s.r_v && s.r_r) check_read(cycle, ar_addr, s.r_data, s.r_resp);
-    if (s.ar_v && s.ar_r) ar_addr = s.ar_addr;
+    if (s.r_v && s.r_r) check_read(cycle, read_addr, s.r_data, s.r_resp);
     if (bound_win == null && model.cur != null) start_bound(model.cur);
     irq_want = irq_next;
     irq_next = model.irq_expected(cycle + 1);
@@ -325,10 +376,18 @@ class win_scoreboard;
                              model.slots_used()));
   endfunction
 
+  // a result header of the window's job close to a stop's cycle p
+  function void header_offset(int offset);
+    if (offset < -1 || offset > 1) return;
+    cov_offset = offset;
+    offset_cg.sample();
+    offsets_seen[offset + 1]++;
+  endfunction
+
   function void check_read(int cycle, bit [14:0] addr, bit [31:0] data, bit [1:0] resp);
-    bit [31:0] want, known;
-    bit [1:0] want_resp;
-    model.read(cycle, addr, want, want_resp, known);
+    bit [31:0] want = read_data;
+    bit [31:0] known = read_known;
+    bit [1:0] want_resp = read_resp;
     reads_checked++;
     if (resp != want_resp) fail($sformatf("s_axil read %h: response %0d, expected %0d", addr, resp, want_resp));
     else if (((data ^ want) & known) != 0)
@@ -347,7 +406,9 @@ class win_scoreboard;
     cov_stop = beats[0][17];
     cov_corrected = beats[0][12];
     cov_count = beats[1][39:32];
+    cov_short = (cov_count < model.c) + 2 * (cov_count < model.w);
     window_cg.sample();
+    if (cov_final && !cov_stop) final_short[cov_short]++;
     if (bound_win != null && head.window == bound_win.number) finish_bound(cycle);
   endfunction
 
@@ -483,9 +544,16 @@ class win_env;
 
   // start, then wait for the check to end
   task automatic start_stream(bit wait_check = 1);
-    write_reg(REG_START, $urandom);
+    bit [31:0] status;
+    write_reg(REG_START, $urandom, 0);
     responder.new_stream(stream);
-    if (wait_check) wait_cycles((VARS_MAX + 1) / 2 + 12);
+    if (!wait_check) return;
+    // the check takes at most ceil(N / 2) + 8 cycles
+    wait_cycles((stream.vars + 1) / 2 + 8);
+    read_reg(REG_STATUS, status, 0);
+    if (status[1:0] == ST_CHECK)
+      win_log::error($sformatf("start check still running %0d cycles after the start", (stream.vars + 1) / 2 + 8));
+    wait_cycles(4);
   endtask
 
   function void queue_rounds(win_stream s, int first = 0, int last = -1, int gap = -1, bit flag_last = 1);

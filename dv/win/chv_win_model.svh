@@ -32,14 +32,15 @@ class win_window;
   bit bad;
 endclass
 
-// Transaction-level model of chv_win_top, written from the interface specification.
-// Call, for every cycle c in order: host_write() for a write performed in c (an IRQ_STATUS clear
-// before the transfers of c, any other write after them, as its effect starts in c + 1), then
-// round_beat(), res_beat(), dec_write(), dec_response(), synd_beat() and commit_beat() for the
-// transfers of c, then tick(c). The model keeps the expected m_axil writes, syndrome packets and
-// commit packets in queues that synd_beat(), commit_beat() and dec_write() compare against, and
-// the registers, frame, counters and interrupt bits that read() returns. Inputs whose cycle the
-// specification leaves open (the end of the start check) are taken from what the ports show.
+// transaction-level model of chv_win_top, written from the interface specification.
+// For every cycle c in order: irq_clear() for an IRQ_STATUS write performed in c, then round_beat(),
+// res_beat(), dec_write() (first cycle a write is offered), dec_response(), synd_beat() and
+// commit_beat() for the transfers of c, then tick(c), then host_write() for any other register write
+// performed in c, whose effect starts in c + 1. Expected m_axil writes, syndrome packets and commit
+// packets wait in writes, synd and commits; dec_write(), synd_beat() and commit_beat() compare
+// against them and return an error text or "". read() predicts a register and the mask of its bits
+// known at that time. Where the specification leaves a cycle open (the end of the start check), the
+// model takes it from what the ports show.
 class win_model;
   // settings and map
   int m, n, w, c, vars;
@@ -107,6 +108,7 @@ class win_model;
   int res_beats;
   bit [63:0] res_header;
   bit res_early;
+  int beat_extra;
 
   // expectations
   win_write writes[$];
@@ -278,7 +280,8 @@ class win_model;
     return text;
   endfunction
 
-  // an IRQ_STATUS clear performed in cycle, ahead of that cycle's events
+  // an IRQ_STATUS clear performed in cycle, ahead of that cycle's events, so that a bit set in the
+  // same cycle stays set
   function void irq_clear(int cycle, bit [7:0] data);
     bit [7:0] racing = unsure(cycle) ? data : 8'd0;
     irq_status &= ~data;
@@ -513,7 +516,7 @@ class win_model;
       ref_bad = round_bad;
       ref_loaded = 1;
       t0 = 1;
-      prev_end = cycle + round_beats();
+      prev_end = cycle + round_beats() + 8;
       if (last_seen) end_without_window();
     end
     try_form(cycle);
@@ -539,6 +542,8 @@ class win_model;
     bit [M_ROUND_MAX-1:0] prev;
     int bits;
     if (state != ST_RUN || phase != PH_WAIT || !ref_loaded) return;
+    // four packets of dead jobs waiting behind a presented one hold back the forming
+    if (synd.size() >= 5) return;
     if (!(rounds_in >= t0 + w || last_seen)) return;
     if (last_seen && t0 >= length) return;
     win = new();
@@ -622,6 +627,7 @@ class win_model;
   endfunction
 
   function void res_beat(int cycle, bit [63:0] data, bit [7:0] user, bit last);
+    beat_extra = 0;
     if (!res_open) begin
       res_open = 1;
       res_beats = 0;
@@ -667,6 +673,7 @@ class win_model;
   function void take_correction(bit [63:0] data);
     int b = res_beats - 2;
     int set = 0;
+    beat_extra = 0;
     if (res_beats < 2 || !res_header[12] || b >= ceil64(vars)) return;
     for (int i = 0; i < 64; i++) begin
       int v = 64 * b + i;
@@ -677,7 +684,10 @@ class win_model;
       if (entry[1:0] == KIND_DATA && entry[11:8] < cur.count) cur.update[entry[27:16]] ^= 1'b1;
       if (entry[1:0] == KIND_MEAS && entry[11:8] == cur.count - 1) cur.boundary_fix[entry[27:16]] ^= 1'b1;
     end
-    if (set > 1) cur.extra += set - 1;
+    if (set > 1) begin
+      cur.extra += set - 1;
+      beat_extra = set - 1;
+    end
   endfunction
 
   // the window's outcome and its commit packet
@@ -727,7 +737,10 @@ class win_model;
       text = $sformatf("syndrome beat %0d of window %0d presented in cycle %0d: %h, expected %h%s", index,
                        want.window, presented, data, real_ok ? real_data : 64'd0,
                        want.dead >= 0 ? $sformatf(" (job dead in cycle %0d)", want.dead) : "");
-    if (last) void'(synd.pop_front());
+    if (last) begin
+      void'(synd.pop_front());
+      try_form(cycle);
+    end
     return text;
   endfunction
 

@@ -271,11 +271,14 @@ class win_tests;
   task automatic final_window();
     for (int k = 0; k < 6; k++) begin
       win_stream s = make(1);
-      if (!s.randomize() with { bad_pct == 0; w inside {[3:W_MAX]}; c inside {[2:w]}; m <= 100; n <= 64;
-                                 rounds inside {[1:40]}; w * (n + m) + m + pad <= VARS_MAX; })
+      if (!s.randomize() with { bad_pct == 0; w inside {[3:W_MAX]}; c inside {[2:w]}; k % 2 == 0 -> c == w;
+                                 m <= 100; n <= 64; rounds inside {[1:40]}; w * (n + m) + m + pad <= VARS_MAX; })
         win_log::error("stream randomize failed");
       run(s, 1);
     end
+    win_log::info($sformatf("final windows: %0d with C' at least C and W, %0d below C only, %0d below W only, %0d below both",
+                            env.sb.final_short[0], env.sb.final_short[1], env.sb.final_short[2], env.sb.final_short[3]));
+    if (env.sb.final_short[3] == 0) win_log::error("no final window with fewer rounds than C and W");
     begin
       win_stream s = make(1);
       if (!s.randomize() with { bad_pct == 0; rounds == 1; ref_mode == 1; m <= 64; n <= 64;
@@ -328,7 +331,12 @@ class win_tests;
           env.configure(s, 32'h100, 0, 0);
         end
         ERR_MAP_KIND: env.write_reg(MAP_BASE + 15'(4 * entry), 32'h3 | $urandom & 32'hfffffffc);
-        ERR_MAP_ROUND: env.write_reg(MAP_BASE + 15'(4 * entry), map_entry(1 + $urandom % 2, s.w + $urandom % (16 - s.w), 0));
+        ERR_MAP_ROUND: begin
+          // the round field has four bits, so with W = 16 the fault needs a smaller W
+          int w_now = s.w == 16 ? 15 : s.w;
+          if (s.w == 16) env.write_reg(REG_CFG_WINDOW, {19'd0, 5'(s.c > 15 ? 15 : s.c), 3'd0, 5'd15});
+          env.write_reg(MAP_BASE + 15'(4 * entry), map_entry(1 + $urandom % 2, w_now + $urandom % (16 - w_now), 0));
+        end
         default: env.write_reg(MAP_BASE + 15'(4 * entry), $urandom % 2 ?
                                map_entry(KIND_DATA, 0, win_knobs::pick(s.n, 4095)) :
                                map_entry(KIND_MEAS, 0, win_knobs::pick(s.m, 4095)));
@@ -365,72 +373,132 @@ class win_tests;
 
   // a stop in each phase of a window
   task automatic stop_phases();
-    for (int point = 0; point < 6; point++) begin
+    for (int point = 0; point < 7; point++) begin
       win_stream s = make(1);
-      if (!s.randomize() with { bad_pct == 0; m <= 100; n <= 64; rounds inside {[20:40]}; w <= 4;
+      if (!s.randomize() with { bad_pct == 0; m <= 100; n <= 64; rounds inside {[20:40]}; w inside {[2:4]};
                                  w * (n + m) + m + pad <= VARS_MAX; })
         win_log::error("stream randomize failed");
-      env.responder.default_mode = point == 2 ? MODE_NONE : MODE_TRUE;
+      env.responder.default_mode = point == 2 || point == 6 ? MODE_NONE : MODE_TRUE;
       env.knobs.res_delay = point == 2 ? 30 : 200;
-      env.configure(s, 32'h300, point == 2 ? 1 : 0);
+      env.knobs.dec_b_delay = point == 1 || point == 6 ? 40 : 3;
+      env.knobs.res_gap_pct = point == 3 ? 85 : 10;
+      env.configure(s, 32'h300, point == 2 || point == 6 ? 1 : 0);
       env.start_stream();
-      env.queue_rounds(s);
-      stop_at(point);
+      // too few rounds for a window, so the stop finds the stream waiting for rounds
+      if (point == 0) env.queue_rounds(s, 0, s.w - 2 + s.ref_mode, -1, 0);
+      else env.queue_rounds(s);
+      stop_at(point, s.w - 1 + s.ref_mode);
       env.wait_end();
       env.check_registers();
       env.responder.default_mode = MODE_TRUE;
       env.knobs.res_delay = 30;
+      env.knobs.dec_b_delay = 3;
     end
     run(make(1), 1);
+    win_log::info($sformatf("stops while waiting for rounds %0d, submit %0d, job %0d, result %0d, timeout abort %0d, commit %0d",
+                            env.sb.stop_phases[0], env.sb.stop_phases[1], env.sb.stop_phases[2], env.sb.stop_phases[3],
+                            env.sb.stop_phases[4], env.sb.stop_phases[7]));
+    for (int phase = 0; phase < 8; phase++)
+      if (phase != 5 && phase != 6 && env.sb.stop_phases[phase] == 0)
+        win_log::error($sformatf("no stop in phase %0d", phase));
   endtask
 
   // 0 waiting for rounds, 1 submit in flight, 2 job outstanding, 3 result being taken,
-  // 4 commit being sent, 5 a result header in the stop's cycle
-  task automatic stop_at(int point);
+  // 4 commit being sent, 5 a result waiting to be sent, 6 a timeout's abort in flight
+  task automatic stop_at(int point, int s_rounds = 0);
     win_model model = env.sb.model;
     for (int k = 0; k < 400000; k++) begin
       bit hit;
       @(posedge ctl.clk);
       case (point)
-        0: hit = model.phase == model.PH_WAIT && model.rounds_in > 0;
+        0: hit = model.phase == model.PH_WAIT && model.rounds_in == s_rounds;
         1: hit = model.phase == model.PH_SUBMIT && env.sb.dec_open;
         2: hit = model.phase == model.PH_JOB;
         3: hit = model.phase == model.PH_RESULT;
-        4: hit = model.phase == model.PH_COMMIT && env.sb.commit_index > 0;
-        default: hit = model.phase == model.PH_JOB && env.responder.results.size() > 0;
+        4: begin
+          hit = model.phase == model.PH_COMMIT;
+          if (hit) env.knobs.commit_hold = 1;
+        end
+        5: hit = model.phase == model.PH_JOB && env.responder.results.size() > 0;
+        default: hit = model.phase == model.PH_TIMEOUT && env.sb.dec_open;
       endcase
       if (hit) break;
     end
+    // the commit sink holds the packet until the stop has taken effect
     env.write_reg(REG_STOP, 1, 0);
+    env.knobs.commit_hold = 0;
+    env.knobs.res_gap_pct = 10;
   endtask
 
-  // a stop and a result header in the same cycle
+  // a stop and a result header in the same cycle, with the header released at a sweep of offsets
+  // from the STOP write until a header was accepted in the stop's own cycle
   task automatic stop_result();
-    for (int k = 0; k < 8; k++) begin
+    for (int k = 0; k < 40 && (k < 6 || env.sb.offsets_seen[1] == 0); k++) begin
       win_stream s = make(1);
       win_model model = env.sb.model;
       if (!s.randomize() with { bad_pct == 0; m <= 64; n <= 64; rounds inside {[20:40]}; w <= 3;
                                  w * (n + m) + m + pad <= VARS_MAX; })
         win_log::error("stream randomize failed");
       env.knobs.res_delay = 0;
+      env.knobs.res_gap_pct = 0;
+      env.knobs.dec_b_delay = 0;
       env.responder.silent = 1;
       env.configure(s);
       env.start_stream();
       env.queue_rounds(s);
       for (int guard = 0; guard < 200000 && !(model.phase == model.PH_JOB && env.responder.results.size() > 0); guard++)
         @(posedge ctl.clk);
-      // the response follows the write by one cycle, so the header is offered two cycles after the write starts
       fork
         env.write_reg(REG_STOP, 1, 0);
         begin
-          repeat (win_knobs::pick(1, 4)) @(posedge ctl.clk);
+          repeat (k % 5) @(posedge ctl.clk);
           env.responder.silent = 0;
         end
       join
       env.wait_end();
       env.check_registers();
       env.knobs.res_delay = 30;
+      env.knobs.res_gap_pct = 10;
+      env.knobs.dec_b_delay = 3;
     end
+    if (env.sb.offsets_seen[1] == 0) win_log::error("no result header in the cycle of a stop");
+    win_log::info($sformatf("result headers one cycle before, in and after the stop's cycle: %0d %0d %0d",
+                            env.sb.offsets_seen[0], env.sb.offsets_seen[1], env.sb.offsets_seen[2]));
+  endtask
+
+  // a rejected job's result that comes before its submit's response is stale, so the job stays
+  // outstanding: the first time until its timeout, the second time until a stop, whose abort then
+  // waits the full time for a result
+  task automatic early_result();
+    for (int k = 0; k < 2; k++) begin
+      win_stream s = make(1);
+      win_model model = env.sb.model;
+      int stale = model.stale_seen;
+      int timeouts = model.causes[CAUSE_TIMEOUT];
+      if (!s.randomize() with { bad_pct == 0; m <= 64; n <= 64; rounds inside {[20:40]}; w inside {[2:4]};
+                                 w * (n + m) + m + pad <= VARS_MAX; })
+        win_log::error("stream randomize failed");
+      env.knobs.res_delay = 0;
+      env.knobs.dec_b_min = 10;
+      env.knobs.dec_b_delay = 12;
+      env.responder.modes = '{MODE_REJECTED};
+      env.configure(s, 32'h500, 1);
+      env.start_stream();
+      env.queue_rounds(s);
+      for (int guard = 0; guard < 200000 && model.phase != model.PH_JOB; guard++) @(posedge ctl.clk);
+      env.knobs.dec_b_min = 0;
+      env.knobs.dec_b_delay = 3;
+      env.knobs.res_delay = 30;
+      if (model.stale_seen == stale) win_log::error("the result did not come before the submit's response");
+      if (k == 1) begin
+        env.wait_cycles(50);
+        env.write_reg(REG_STOP, 1, 0);
+      end
+      env.wait_end();
+      env.check_registers();
+      if (k == 0 && model.causes[CAUSE_TIMEOUT] == timeouts) win_log::error("the window did not time out");
+    end
+    run(make(1), 1);
   endtask
 
   // settings and map writes while running are refused
@@ -450,6 +518,39 @@ class win_tests;
     env.check_truth(s);
   endtask
 
+  // the register map: reads and writes of every offset kind, unmapped ones, and the windows' ends
+  task automatic registers();
+    bit [31:0] value;
+    bit [14:0] offsets[$] = '{15'h06C, 15'h3FC, FRAME_BASE + 15'(4 * FRAME_WORDS), 15'h3FFC,
+                              15'(int'(MAP_BASE) + 4 * VARS_MAX - 4), REG_ID + 15'h1, REG_CFG_M + 15'h3};
+    win_stream s = make(1);
+    if (int'(MAP_BASE) + 4 * VARS_MAX < 32768) offsets.push_back(15'(int'(MAP_BASE) + 4 * VARS_MAX));
+    enable_irq();
+    for (int k = 0; k < 40; k++) offsets.push_back(15'($urandom));
+    foreach (offsets[k]) begin
+      env.read_reg(offsets[k], value);
+      if (offsets[k] < MAP_BASE && !(offsets[k] >= REG_START && offsets[k] <= REG_CNT_CLEAR && offsets[k] != REG_START_ERROR))
+        env.write_reg(offsets[k], $urandom);
+    end
+    // a read and a write waiting together: the read is performed first and sees the old value
+    for (int k = 0; k < 4; k++) begin
+      bit [31:0] old_value, seen;
+      bit [31:0] data = $urandom;
+      env.read_reg(REG_IRQ_ENABLE, old_value);
+      env.axil.write_and_read(REG_IRQ_ENABLE, data, REG_IRQ_ENABLE, seen);
+      if (seen != old_value)
+        win_log::error($sformatf("IRQ_ENABLE read beside a write: %h, expected the old value %h", seen, old_value));
+      env.axil.write_and_read(REG_CFG_VARS, data, REG_CFG_VARS, seen);
+    end
+    env.write_reg(REG_ID, 0);
+    env.write_reg(REG_STATUS, $urandom);
+    env.write_reg(REG_CNT_ROUNDS, $urandom);
+    env.write_reg(FRAME_BASE, $urandom);
+    env.check_registers();
+    run(s, 1);
+    env.check_registers();
+  endtask
+
   // resets alone and in mid-traffic, each followed by an access in its first cycle
   task automatic resets();
     bit [31:0] value;
@@ -463,6 +564,16 @@ class win_tests;
       env.wait_cycles(win_knobs::pick(10, 3000));
       reset_now(win_knobs::pick(1, 4));
       env.read_reg(REG_STATUS, value);
+      // the map keeps its contents over a reset once any entry has been written again
+      if (k == 3) begin
+        env.configure(s, 32'h100, 0, 0);
+        env.write_reg(MAP_BASE, s.map[0]);
+        env.start_stream();
+        env.queue_rounds(s);
+        env.wait_end();
+        env.check_registers();
+        env.check_truth(s);
+      end
     end
     run(make(1), 1);
   endtask

@@ -147,7 +147,7 @@ module tb_win_top;
       "model_selftest": ;
       "smoke": tests.smoke();
       "truth": tests.truth(6);
-      "random": tests.random_streams(8);
+      "random", "random_regress": tests.random_streams(8);
       "wm1": tests.wm1();
       "wm2": tests.wm2();
       "wm3": tests.wm3();
@@ -162,6 +162,8 @@ module tb_win_top;
       "stop_result": tests.stop_result();
       "writes_running": tests.writes_running();
       "resets": tests.resets();
+      "registers": tests.registers();
+      "early_result": tests.early_result();
       default: win_log::error($sformatf("unknown test %s", name));
     endcase
     finish_test(name);
@@ -173,6 +175,9 @@ module tb_win_top;
     else begin
       env.responder.drain_all = 1;
       env.wait_end(200000);
+      // packets of dead jobs left presented are taken now
+      for (int k = 0; k < 20000 && model.synd.size() > 0; k++) @(posedge clk);
+      repeat (4) @(posedge clk);
     end
     if (model.writes.size() != 0 || model.synd.size() != 0 || model.commits.size() != 0 || model.round_open ||
         model.res_open)
@@ -180,6 +185,9 @@ module tb_win_top;
                                model.writes.size(), model.synd.size(), model.commits.size(), model.round_open,
                                model.res_open));
     if (env.sb.commit_packets == 0 && name != "model_selftest") win_log::error("no commit packet checked");
+    if (env.sb.bound_checked != model.windows_done && name != "model_selftest")
+      win_log::error($sformatf("%0d of %0d windows checked against the cycle bound", env.sb.bound_checked,
+                               model.windows_done));
     win_log::info($sformatf("%0d streams, %0d windows committed (causes %0d %0d %0d %0d %0d %0d), %0d stops, %0d syndrome and %0d commit packets, %0d register writes and %0d reads checked, %0d irq cycles checked",
                             tests.streams, model.windows_done, model.causes[0], model.causes[1], model.causes[2],
                             model.causes[3], model.causes[4], model.causes[5], model.stops, env.sb.synd_packets,
