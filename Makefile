@@ -148,6 +148,7 @@ gatesim-osd-routed:
 cases:
 	$(PYTHON) dv/py/gen_cases.py
 	$(PYTHON) dv/py/osd_cases.py
+	$(PYTHON) dv/py/win_cases.py
 
 test:
 	$(call check_tools,$(SIM_TOOLS))
