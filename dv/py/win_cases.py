@@ -15,17 +15,17 @@ import windows
 COMMAND = "python3 dv/py/win_cases.py"
 DEFAULT_OUT = gen_cases.DEFAULT_OUT
 
-ROUNDS = 30
 COMMITTED = 1
 MAX_ITER = 20
 ALPHA = 0.75
 
-# case, code, rounds per window W, streams per rate, error rates (q = p), seed
+# case, code, rounds per window W, rounds per stream, streams per rate, error rates (q = p), seed
 CASES = [
-    ("win_bb72_w2", "bb72", 2, 16, (0.005, 0.010), 7302),
-    ("win_bb72_w3", "bb72", 3, 16, (0.005, 0.010), 7303),
-    ("win_hgp_w2", "hgp_rep10", 2, 16, (0.002, 0.005), 20102),
-    ("win_hgp_w3", "hgp_rep10", 3, 16, (0.002, 0.005), 20103),
+    ("win_bb72_w2", "bb72", 2, 30, 16, (0.005, 0.010), 7302),
+    ("win_bb72_w3", "bb72", 3, 30, 16, (0.005, 0.010), 7303),
+    ("win_hgp_w2", "hgp_rep10", 2, 30, 16, (0.002, 0.005), 20102),
+    ("win_hgp_w3", "hgp_rep10", 3, 30, 16, (0.002, 0.005), 20103),
+    ("win_hgp_w2_long", "hgp_rep10", 2, 150, 4, (0.002,), 20102),
 ]
 
 
@@ -79,7 +79,7 @@ def reference_failures(numbering, window, streams, ref_mode, probability):
     return [windows.logical_failure(frames[k], s.truth(ref_mode), code) for k, s in enumerate(streams)]
 
 
-def build_case(name, code_name, rounds, count, rates, seed, out_root):
+def build_case(name, code_name, rounds, length, count, rates, seed, out_root):
     code = codes.make_code(code_name)
     window = windows.ManagerWindow(code, rounds)
     numbering = windows.numberings(window, seed)
@@ -102,7 +102,7 @@ def build_case(name, code_name, rounds, count, rates, seed, out_root):
     summary = {}
     for index, probability in enumerate(rates):
         rng = np.random.default_rng([seed, index])
-        streams = [windows.Stream(code, ROUNDS, probability, probability, rng) for _ in range(count)]
+        streams = [windows.Stream(code, length, probability, probability, rng) for _ in range(count)]
         failures = {}
         for lanes, own in numbering.items():
             for ref_mode in (0, 1):
@@ -126,11 +126,12 @@ def main():
     parser.add_argument("--out", default=DEFAULT_OUT)
     parser.add_argument("--case", action="append", help="only this case (repeatable)")
     args = parser.parse_args()
-    for name, code_name, rounds, count, rates, seed in CASES:
+    for name, code_name, rounds, length, count, rates, seed in CASES:
         if args.case and name not in args.case:
             continue
-        window, numbering, summary = build_case(name, code_name, rounds, count, rates, seed, args.out)
-        print(f"{name}: W {rounds} C {COMMITTED}, m {window.m} n {window.code.n}, {window.num_vars} window variables")
+        window, numbering, summary = build_case(name, code_name, rounds, length, count, rates, seed, args.out)
+        print(f"{name}: W {rounds} C {COMMITTED}, m {window.m} n {window.code.n}, {window.num_vars} window variables, "
+              f"streams of {length} rounds")
         for lanes, own in numbering.items():
             print(f"  lanes {lanes}: N {own.num_vars} rows {len(own.rows())}")
         for label, figures in summary.items():
