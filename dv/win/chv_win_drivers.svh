@@ -7,10 +7,10 @@ class win_knobs;
   int dec_ready_pct = 70;
   int dec_b_delay = 3;
   int dec_b_min = 0;
+  bit early_results;
   int res_delay = 30;
   int res_gap_pct = 10;
   bit commit_hold;
-  bit synd_hold;
 
   static function int pick(int low, int high);
     if (high <= low) return low;
@@ -381,12 +381,9 @@ endclass
 class win_sink;
   virtual win_stream_if vif;
   win_knobs knobs;
-  int which;
-
-  function new(virtual win_stream_if vif, win_knobs knobs, int which);
+  function new(virtual win_stream_if vif, win_knobs knobs);
     this.vif = vif;
     this.knobs = knobs;
-    this.which = which;
   endfunction
 
   task automatic run();
@@ -447,6 +444,7 @@ class win_responder;
   int jobs_by_mode[16];
   bit drain_all;
   bit silent;
+  bit in_submit;
 
   int cov_mode;
 
@@ -673,6 +671,7 @@ class win_responder;
       if (!ctl.rst_n) begin
         have_aw = 0;
         have_w = 0;
+        in_submit = 0;
         dec.awready <= 0;
         dec.wready <= 0;
         dec.bvalid <= 0;
@@ -691,7 +690,10 @@ class win_responder;
         int epoch = ctl.resets;
         dec.awready <= 0;
         dec.wready <= 0;
-        if (addr[11:0] == 12'(dec_base + DEC_SUBMIT)) submit(data[7:0], resp);
+        if (addr[11:0] == 12'(dec_base + DEC_SUBMIT)) begin
+          submit(data[7:0], resp);
+          in_submit = 1;
+        end
         else if (addr[11:0] == 12'(dec_base + DEC_ABORT)) begin
           abort(data[7:0]);
           resp = $urandom % 8 == 0 ? 2'b10 : 2'b00;
@@ -703,6 +705,7 @@ class win_responder;
           do @(posedge ctl.clk); while (!(dec.bvalid && dec.bready && ctl.rst_n) && ctl.resets == epoch);
           dec.bvalid <= 0;
         end
+        in_submit = 0;
         have_aw = 0;
         have_w = 0;
         continue;
@@ -751,8 +754,7 @@ class win_responder;
           end
         end
       end
-      if (knobs.synd_hold) synd.tready <= 0;
-      else if (!open) synd.tready <= wants_packet() && win_knobs::chance(knobs.synd_ready_pct);
+      if (!open) synd.tready <= wants_packet() && win_knobs::chance(knobs.synd_ready_pct);
       else synd.tready <= win_knobs::chance(knobs.synd_ready_pct);
     end
   endtask
@@ -761,7 +763,11 @@ class win_responder;
     win_result result;
     forever begin
       @(posedge ctl.clk);
-      if (!ctl.rst_n || results.size() == 0 || results[0].ready_cycle > ctl.cycle || silent) continue;
+      // a result goes out after its submit's response, as from a decoder next to the manager, unless
+      // the test wants it ahead
+      if (!ctl.rst_n || results.size() == 0 || results[0].ready_cycle > ctl.cycle || silent ||
+          in_submit && !knobs.early_results)
+        continue;
       result = results.pop_front();
       begin
         int epoch = ctl.resets;

@@ -45,8 +45,7 @@ class win_scoreboard;
   bit [31:0] read_data;
   bit [31:0] read_known;
   bit [1:0] read_resp;
-  bit [14:0] last_write_addr;
-  bit [31:0] last_write_data;
+  int perform_state;
   int reads_checked;
   int writes_checked;
 
@@ -80,11 +79,10 @@ class win_scoreboard;
   int synd_packets;
   int commit_packets;
   int irq_checks;
-  int errors_before;
 
   // coverage samples
   int cov_cause, cov_count, cov_stop_phase = -1, cov_start_code = -1;
-  bit cov_final, cov_bad, cov_corrected, cov_stop;
+  bit cov_final, cov_bad, cov_stop;
   int cov_short;
   int cov_m, cov_w, cov_c;
   int cov_offset;
@@ -101,8 +99,8 @@ class win_scoreboard;
     bad_cp: coverpoint cov_bad;
     stop_cp: coverpoint cov_stop;
     count_cp: coverpoint cov_count { bins zero = {0}; bins one = {1}; bins mid = {[2:W_MAX-1]}; bins max = {W_MAX}; }
+    // C is at most W, so a final window below C is below W as well
     short_cp: coverpoint cov_short iff (cov_final && !cov_stop) {
-      bins below_c = {1};
       bins below_w = {2};
       bins below_both = {3};
     }
@@ -205,6 +203,19 @@ class win_scoreboard;
     if (debug) win_log::info(text);
   endfunction
 
+  // bins hit, printed at the end so that runs can be merged
+  int hits[string];
+
+  static function string range_bin(int value, int max);
+    if (value <= 1) return $sformatf("%0d", value);
+    if (value == max) return "max";
+    return "mid";
+  endfunction
+
+  function void hit(string name);
+    hits[name]++;
+  endfunction
+
   function void fail(string text);
     if (text != "") win_log::error(text);
   endfunction
@@ -266,7 +277,8 @@ class win_scoreboard;
     if (s.aw_v && s.aw_r) aw_addr = s.aw_addr;
     if (s.w_v && s.w_r) w_data = s.w_data;
     write_done = next.rst_n && next.b_v && !(s.b_v && !s.b_r);
-    if (write_done && {aw_addr[14:2], 2'b00} == REG_IRQ_STATUS && model.mapped(aw_addr)) model.irq_clear(cycle, w_data[7:0]);
+    perform_state = model.state;
+    if (write_done && {aw_addr[14:2], 2'b00} == REG_IRQ_STATUS && win_model::mapped(aw_addr)) model.irq_clear(cycle, w_data[7:0]);
 
     bound_cycle(s);
     check_round_ready(s);
@@ -344,14 +356,13 @@ class win_scoreboard;
       if (offset == REG_STOP && model.state == ST_RUN) begin
         cov_stop_phase = model.phase;
         event_cg.sample();
+        hit($sformatf("stop_phase:%0d", model.phase));
         stop_phases[model.phase]++;
         stop_cycle = cycle + 1;
         header_offset(header_cycle - stop_cycle);
       end
-      last_write_addr = aw_addr;
-      last_write_data = w_data;
       note($sformatf("host write %h data %h response %0d, effect in cycle %0d", aw_addr, w_data, resp, cycle + 1));
-      fail(model.host_write(cycle + 1, aw_addr, w_data, resp));
+      fail(model.host_write(cycle + 1, aw_addr, w_data, resp, perform_state));
       writes_checked++;
     end
     if (s.r_v && s.r_r) check_read(cycle, read_addr, s.r_data, s.r_resp);
@@ -381,6 +392,7 @@ class win_scoreboard;
     if (offset < -1 || offset > 1) return;
     cov_offset = offset;
     offset_cg.sample();
+    hit($sformatf("header_offset:%0d", offset));
     offsets_seen[offset + 1]++;
   endfunction
 
@@ -396,6 +408,7 @@ class win_scoreboard;
     if ({addr[14:2], 2'b00} == REG_START_ERROR && known != 0) begin
       cov_start_code = data[7:0];
       event_cg.sample();
+      hit($sformatf("start_code:%0d", data[7:0]));
     end
   endfunction
 
@@ -404,10 +417,15 @@ class win_scoreboard;
     cov_final = beats[0][16];
     cov_bad = beats[0][13];
     cov_stop = beats[0][17];
-    cov_corrected = beats[0][12];
     cov_count = beats[1][39:32];
     cov_short = (cov_count < model.c) + 2 * (cov_count < model.w);
     window_cg.sample();
+    hit($sformatf("cause:%0d", cov_cause));
+    hit($sformatf("cause_final:%0d_%0d", cov_cause, cov_final));
+    hit($sformatf("bad:%0d", cov_bad));
+    hit($sformatf("stop:%0d", cov_stop));
+    hit($sformatf("count:%s", range_bin(cov_count, W_MAX)));
+    if (cov_final && !cov_stop && cov_short > 0) hit($sformatf("final_short:%0d", cov_short));
     if (cov_final && !cov_stop) final_short[cov_short]++;
     if (bound_win != null && head.window == bound_win.number) finish_bound(cycle);
   endfunction
@@ -480,7 +498,7 @@ class win_env;
     knobs = new();
     axil = new(axil_vif, ctl, knobs);
     source = new(round_vif, ctl, knobs);
-    commit_sink = new(commit_vif, knobs, 0);
+    commit_sink = new(commit_vif, knobs);
     responder = new(dec_vif, synd_vif, res_vif, ctl, knobs);
     sb = new(ctl, axil_vif, dec_vif, round_vif, synd_vif, res_vif, commit_vif);
     sb.responder = responder;
@@ -540,6 +558,10 @@ class win_env;
     sb.cov_c = s.c;
     sb.cov_ref = s.ref_mode;
     sb.stream_cg.sample();
+    sb.hit($sformatf("m:%s", s.m <= 1 ? "1" : s.m <= 64 ? "beat" : s.m == M_ROUND_MAX ? "max" : "multi"));
+    sb.hit($sformatf("w:%s", win_scoreboard::range_bin(s.w, W_MAX)));
+    sb.hit($sformatf("c:%s", win_scoreboard::range_bin(s.c, W_MAX)));
+    sb.hit($sformatf("ref:%0d", s.ref_mode));
   endtask
 
   // start, then wait for the check to end

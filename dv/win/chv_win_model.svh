@@ -25,7 +25,6 @@ class win_window;
   int extra;
   win_packet synd;
   bit job;
-  bit result_seen;
   bit [N_FRAME_MAX-1:0] update;
   bit [M_ROUND_MAX-1:0] boundary_raw;
   bit [M_ROUND_MAX-1:0] boundary_fix;
@@ -54,7 +53,6 @@ class win_model;
   // stream
   int state;
   bit stopping;
-  int stop_cycle;
   bit [7:0] start_code;
   int start_entry;
   int check_code;
@@ -97,7 +95,6 @@ class win_model;
   bit submit_seen;
   int deadline;
   int abort_deadline;
-  bit abort_answered;
   bit abort_result;
   int prev_end;
 
@@ -118,16 +115,16 @@ class win_model;
   // registers
   bit [7:0] irq_status;
   bit [7:0] irq_unknown;
+  bit [7:0] irq_racing;
   int irq_unsure_until;
+  int settle_until;
   bit [31:0] cnt_rounds, cnt_bad, cnt_dropped, cnt_windows, cnt_failed, cnt_stale, cnt_timeouts;
 
   // tallies for the tests
   int windows_done;
   int causes[6];
   int stops;
-  int finals;
   int stale_seen;
-  int drained_synd;
 
   function new();
     reset();
@@ -171,7 +168,9 @@ class win_model;
     commits.delete();
     irq_status = 0;
     irq_unknown = 0;
+    irq_racing = 0;
     irq_unsure_until = -1;
+    settle_until = -1;
     {cnt_rounds, cnt_bad, cnt_dropped, cnt_windows, cnt_failed, cnt_stale, cnt_timeouts} = 0;
   endfunction
 
@@ -198,9 +197,10 @@ class win_model;
         writes.size() > 0 || state == ST_CHECK;
   endfunction
 
+  // a bit whose event time is open and that a clear met in that time is unknown after the event
   function void raise(int bit_index, int cycle, int unsure = 0);
     irq_status[bit_index] = 1;
-    irq_unknown[bit_index] = 0;
+    irq_unknown[bit_index] = irq_racing[bit_index];
     if (unsure > 0 && cycle + unsure > irq_unsure_until) irq_unsure_until = cycle + unsure;
   endfunction
 
@@ -230,25 +230,27 @@ class win_model;
     return offset >= REG_CFG_M && offset <= REG_RESULT_TIMEOUT;
   endfunction
 
-  // expected response of a write performed in this cycle, 2 for either
-  function int write_response(bit [14:0] addr, int cycle);
+  // expected response of a write performed in a cycle with the given state, -1 for either
+  function int write_response(bit [14:0] addr, int cycle, int state_then);
     bit [14:0] offset = {addr[14:2], 2'b00};
     if (!mapped(addr)) return 2;
     if (is_setting(offset) || offset >= MAP_BASE) begin
-      if (state == ST_CHECK && cycle <= check_end && check_code != ERR_NONE) return -1;
-      return state == ST_IDLE ? 0 : 2;
+      if (state_then == ST_CHECK && cycle <= check_end && check_code != ERR_NONE) return -1;
+      return state_then == ST_IDLE ? 0 : 2;
     end
     return 0;
   endfunction
 
-  // a write performed in cycle - 1, whose response is first valid in cycle; resp is what the port
-  // returned and decides only where the start check may or may not have ended
-  function string host_write(int cycle, bit [14:0] addr, bit [31:0] data, bit [1:0] resp);
+  // a write performed in cycle - 1, whose response is first valid in cycle; state_then is the state
+  // in the cycle of the write, before that cycle's transfers, and resp is what the port returned,
+  // which decides only where the start check may or may not have ended
+  function string host_write(int cycle, bit [14:0] addr, bit [31:0] data, bit [1:0] resp, int state_then = -1);
     bit [14:0] offset = {addr[14:2], 2'b00};
-    int want = write_response(addr, cycle);
+    int want;
     string text = "";
     if (state == ST_CHECK && cycle > check_end) finish_check(cycle);
-    want = write_response(addr, cycle);
+    if (state_then < 0 || state_then == ST_CHECK) state_then = state;
+    want = write_response(addr, cycle, state_then);
     if (want == -1) begin
       want = resp;
       if (resp == 0) finish_check(cycle);
@@ -271,7 +273,7 @@ class win_model;
       REG_CFG_MODE: ref_mode = data[0];
       REG_DEC_BASE: dec_base = data;
       REG_RESULT_TIMEOUT: timeout = data[23:0];
-      REG_START: start_request(cycle);
+      REG_START: start_request(cycle, state_then);
       REG_STOP: stop_request(cycle);
       REG_IRQ_ENABLE: irq_enable = data[7:0];
       REG_CNT_CLEAR: {cnt_rounds, cnt_bad, cnt_dropped, cnt_windows, cnt_failed, cnt_stale, cnt_timeouts} = 0;
@@ -283,15 +285,18 @@ class win_model;
   // an IRQ_STATUS clear performed in cycle, ahead of that cycle's events, so that a bit set in the
   // same cycle stays set
   function void irq_clear(int cycle, bit [7:0] data);
-    bit [7:0] racing = unsure(cycle) ? data : 8'd0;
+    // only the bits whose events have open cycles can race a clear
+    bit [7:0] racing = unsure(cycle) ? data & 8'hf8 : 8'd0;
     irq_status &= ~data;
     irq_unknown |= racing;
+    irq_racing |= racing;
   endfunction
 
   // predicted read data and the mask of its bits that are known now
   function void read(int cycle, bit [14:0] addr, output bit [31:0] data, output bit [1:0] resp, output bit [31:0] known);
     bit [14:0] offset = {addr[14:2], 2'b00};
-    bit quiet = !busy() && !stopping && !unsure(cycle);
+    // counters and STATUS may take a few cycles after the last transfer of an event
+    bit quiet = !busy() && !stopping && !unsure(cycle) && cycle > settle_until;
     data = 0;
     resp = mapped(addr) ? 2'b00 : 2'b10;
     known = 32'hffff_ffff;
@@ -356,8 +361,8 @@ class win_model;
 
   // start check
 
-  function void start_request(int cycle);
-    if (state != ST_IDLE) begin
+  function void start_request(int cycle, int state_then);
+    if (state_then != ST_IDLE || state != ST_IDLE) begin
       start_code = ERR_BUSY;
       raise(IRQ_START_REFUSED, cycle, 4);
       return;
@@ -423,7 +428,6 @@ class win_model;
     if (state != ST_RUN) return;
     state = ST_STOP;
     stopping = 1;
-    stop_cycle = cycle;
     stops++;
     case (phase)
       PH_WAIT: stop_packet();
@@ -450,7 +454,6 @@ class win_model;
     write.abort = 1;
     writes.push_back(write);
     phase = PH_ABORT;
-    abort_answered = 0;
     abort_result = 0;
   endfunction
 
@@ -491,6 +494,7 @@ class win_model;
     end
     round_beat_count++;
     if (!last) return text;
+    settle_until = cycle + 4;
     round_open = 0;
     if (!round_ring) begin
       cnt_dropped++;
@@ -517,7 +521,7 @@ class win_model;
       ref_loaded = 1;
       t0 = 1;
       prev_end = cycle + round_beats() + 8;
-      if (last_seen) end_without_window();
+      if (last_seen && state == ST_RUN) end_without_window();
     end
     try_form(cycle);
     return text;
@@ -637,7 +641,6 @@ class win_model;
       if (res_window) begin
         phase = PH_RESULT;
         res_header = data;
-        cur.result_seen = 1;
         cur.update = 0;
         cur.boundary_fix = 0;
         cur.extra = 0;
@@ -651,6 +654,7 @@ class win_model;
     if (res_window && last && res_beats != expected_result_beats() - 1) res_early = 1;
     res_beats++;
     if (!last) return;
+    settle_until = cycle + 4;
     res_open = 0;
     if (!res_window) begin
       raise(IRQ_STALE, cycle, 3);
@@ -755,6 +759,7 @@ class win_model;
                        want.stop ? "the stop packet" : $sformatf("window %0d", want.window), data, last,
                        index < want.beats.size() ? want.beats[index] : 64'd0, index == want.beats.size() - 1);
     if (!last) return text;
+    settle_until = cycle + 4;
     void'(commits.pop_front());
     raise(IRQ_COMMIT, cycle);
     if (want.failed) raise(IRQ_FAILED, cycle);
@@ -764,7 +769,6 @@ class win_model;
       windows_done++;
       if (want.failed) cnt_failed++;
     end
-    if (want.final_flag) finals++;
     prev_end = cycle;
     if (want.stop || want.final_flag && !stopping) begin
       state = ST_IDLE;
@@ -783,6 +787,7 @@ class win_model;
   endfunction
 
   function void tick(int cycle);
+    if (!unsure(cycle)) irq_racing = 0;
     if (state == ST_CHECK && cycle >= check_end) finish_check(cycle);
     // the abort may be presented in the timeout cycle itself, so it is expected from the cycle before
     if (phase == PH_JOB && cycle + 1 >= deadline) begin

@@ -2,6 +2,7 @@ class win_tests;
   win_env env;
   virtual win_ctl_if ctl;
   int streams;
+  bit noise_on;
 
   function new(win_env env, virtual win_ctl_if ctl);
     this.env = env;
@@ -65,6 +66,10 @@ class win_tests;
     env.responder.mode_weights[MODE_TRUE] = 8;
     env.responder.mode_weights[MODE_RANDOM] = 4;
     env.responder.mode_weights[MODE_NONE] = 0;
+    noise_on = 1;
+    fork
+      host_noise();
+    join_none
     for (int k = 0; k < count; k++) begin
       win_stream s = make();
       enable_irq();
@@ -74,7 +79,17 @@ class win_tests;
       env.knobs.res_gap_pct = win_knobs::pick(0, 40);
       env.knobs.beat_gap_pct = win_knobs::pick(0, 40);
       env.knobs.round_gap = win_knobs::pick(0, 20);
-      if ($urandom % 4 == 0) begin
+      if ($urandom % 6 == 0) begin
+        // a reset in mid-stream
+        env.configure(s, 32'h100 * $urandom_range(0, 15));
+        env.start_stream();
+        env.queue_rounds(s);
+        env.wait_cycles(win_knobs::pick(1, 40 * s.rounds * s.round_beats() + 200));
+        noise_on = 0;
+        reset_now(win_knobs::pick(1, 4));
+        noise_on = 1;
+        streams++;
+      end else if ($urandom % 4 == 0) begin
         // a stop at a random point of the stream
         env.configure(s, 32'h100 * $urandom_range(0, 15));
         env.start_stream();
@@ -89,6 +104,20 @@ class win_tests;
       if ($urandom % 3 == 0) env.write_reg(REG_IRQ_STATUS, $urandom);
     end
     env.responder.random_modes = 0;
+    noise_on = 0;
+  endtask
+
+  // interrupt clears and register reads among the traffic
+  task automatic host_noise();
+    bit [14:0] regs[$] = '{REG_STATUS, REG_IRQ_STATUS, REG_ROUNDS_IN, REG_ROUNDS_DONE, REG_CNT_WINDOWS,
+                           REG_CNT_STALE, REG_START_ERROR, REG_CFG_WINDOW, FRAME_BASE};
+    bit [31:0] value;
+    while (1) begin
+      env.wait_cycles(win_knobs::pick(20, 400));
+      if (!noise_on) continue;
+      if ($urandom % 3 == 0) env.write_reg(REG_IRQ_STATUS, $urandom);
+      else env.read_reg(regs[$urandom % regs.size()], value);
+    end
   endtask
 
   // window 0 rejected at submit: its packet stays presented, with the ring full and the intake
@@ -231,11 +260,17 @@ class win_tests;
   // m just above a multiple of 64 at the build's limits, every window against the bound
   task automatic wm5();
     int sizes[$] = '{65, 129, M_ROUND_MAX - 63};
+    sizes.push_back(M_ROUND_MAX);
+    sizes.push_back(M_ROUND_MAX - 63);
     foreach (sizes[k]) begin
       win_stream s = new();
       int m_value = sizes[k];
-      if (!s.randomize() with { m == m_value; w * m <= CHECKS_MAX; bad_pct == 0; rounds inside {[8:24]}; n <= 300; })
+      // the last stream also has the largest frame, and so the most window variables
+      bit full = k == sizes.size() - 1;
+      if (!s.randomize() with { m == m_value; w * m <= CHECKS_MAX; bad_pct == 0; rounds inside {[8:24]};
+                                 full -> n == N_FRAME_MAX; !full -> n <= 300; })
         win_log::error("stream randomize failed");
+      if (full) win_log::info($sformatf("m %0d, n %0d, W %0d, N %0d", s.m, s.n, s.w, s.vars));
       env.knobs.synd_ready_pct = 100;
       env.knobs.commit_ready_pct = 100;
       run(s, 0);
@@ -479,6 +514,7 @@ class win_tests;
                                  w * (n + m) + m + pad <= VARS_MAX; })
         win_log::error("stream randomize failed");
       env.knobs.res_delay = 0;
+      env.knobs.early_results = 1;
       env.knobs.dec_b_min = 10;
       env.knobs.dec_b_delay = 12;
       env.responder.modes = '{MODE_REJECTED};
@@ -489,6 +525,7 @@ class win_tests;
       env.knobs.dec_b_min = 0;
       env.knobs.dec_b_delay = 3;
       env.knobs.res_delay = 30;
+      env.knobs.early_results = 0;
       if (model.stale_seen == stale) win_log::error("the result did not come before the submit's response");
       if (k == 1) begin
         env.wait_cycles(50);
@@ -597,7 +634,7 @@ class win_model_check;
   endfunction
 
   function void write(bit [14:0] addr, bit [31:0] data);
-    expect_text(model.host_write(cycle, addr, data, model.write_response(addr, cycle) == 2 ? 2'b10 : 2'b00),
+    expect_text(model.host_write(cycle, addr, data, model.write_response(addr, cycle, model.state) == 2 ? 2'b10 : 2'b00),
                 $sformatf("write %h", addr));
     step();
   endfunction
