@@ -384,6 +384,7 @@ package chv_winsys_pkg;
 
     int streams_run;
     int failures;
+    int exact;
     int reference_failures;
     int windows_before;
 
@@ -401,7 +402,7 @@ package chv_winsys_pkg;
       knobs.commit_ready_pct = 90;
       axil = new(axil_vif, wctl, knobs);
       source = new(round_vif, wctl, knobs);
-      commit_sink = new(commit_vif, knobs, 0);
+      commit_sink = new(commit_vif, knobs);
       sb = new(wctl, axil_vif, dec_vif, round_vif, synd_vif, res_vif, commit_vif);
       env = new(dctl, daxil, daxi, dsynd, dres);
       jobs = new(dec_vif, dctl, synd_vif, sel, env);
@@ -524,6 +525,7 @@ package chv_winsys_pkg;
       if (frame != sb.model.frame) sys_error($sformatf("stream %0d: frame read differs from the model's frame", stream));
       fail = item.logical_failure(frame, stream, ref_mode);
       failures += fail;
+      exact += frame == item.truth[stream][ref_mode];
       reference_failures += item.reference_fail[stream][ref_mode];
       streams_run++;
       win_log::info($sformatf("stream %0d: %0d windows, final frame %s (Python reference %s)", stream,
@@ -555,6 +557,7 @@ package chv_winsys_pkg;
                               failures, streams_run, streams_run ? real'(failures) / streams_run : 0.0,
                               reference_failures, streams_run,
                               streams_run ? real'(reference_failures) / streams_run : 0.0));
+      win_log::info($sformatf("%0d of %0d final frames equal the true cumulative data error", exact, streams_run));
       if (failures != reference_failures)
         win_log::info($sformatf("the measured rate differs from the reference by %0d streams", failures - reference_failures));
       win_log::info($sformatf("decoder side: %0d submits, %0d aborts, %0d syndrome packets (%0d stray), %0d results checked against the decoder model, worst cycle-bound use %0.3f",
