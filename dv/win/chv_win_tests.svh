@@ -416,6 +416,7 @@ class win_tests;
       env.responder.default_mode = point == 2 || point == 6 ? MODE_NONE : MODE_TRUE;
       env.knobs.res_delay = point == 2 ? 30 : 200;
       env.knobs.dec_b_delay = point == 1 || point == 6 ? 40 : 3;
+      env.knobs.dec_b_min = point == 1 || point == 6 ? 30 : 0;
       env.knobs.res_gap_pct = point == 3 ? 85 : 10;
       env.configure(s, 32'h300, point == 2 || point == 6 ? 1 : 0);
       env.start_stream();
@@ -428,6 +429,7 @@ class win_tests;
       env.responder.default_mode = MODE_TRUE;
       env.knobs.res_delay = 30;
       env.knobs.dec_b_delay = 3;
+      env.knobs.dec_b_min = 0;
     end
     run(make(1), 1);
     win_log::info($sformatf("stops while waiting for rounds %0d, submit %0d, job %0d, result %0d, timeout abort %0d, commit %0d",
@@ -463,6 +465,40 @@ class win_tests;
     env.write_reg(REG_STOP, 1, 0);
     env.knobs.commit_hold = 0;
     env.knobs.res_gap_pct = 10;
+  endtask
+
+  // stops around the end of a stream: 0 while the final window's commit packet is held, 1 in the cycle
+  // after the TLAST of a reference round that is the stream's only round, 2 while the empty end packet
+  // of such a stream is held
+  task automatic stop_final();
+    for (int point = 0; point < 3; point++) begin
+      win_stream s = make(1);
+      win_model model = env.sb.model;
+      if (point == 0) begin
+        if (!s.randomize() with { bad_pct == 0; m <= 100; n <= 64; w inside {[2:4]}; rounds == w; ref_mode == 0;
+                                   w * (n + m) + m + pad <= VARS_MAX; })
+          win_log::error("stream randomize failed");
+      end else if (!s.randomize() with { bad_pct == 0; m <= 100; n <= 64; rounds == 1; ref_mode == 1;
+                                          w * (n + m) + m + pad <= VARS_MAX; })
+        win_log::error("stream randomize failed");
+      env.configure(s);
+      env.start_stream();
+      if (point != 1) env.knobs.commit_hold = 1;
+      env.queue_rounds(s, 0, s.rounds - 1, 0);
+      if (point == 1) begin
+        for (int guard = 0; guard < 100000 && model.rounds_in == 0; guard++) @(posedge ctl.clk);
+        env.write_reg(REG_STOP, 1, 0);
+      end else begin
+        for (int guard = 0; guard < 100000 && !(model.phase == model.PH_COMMIT && env.sb.synd_index == 0 &&
+                                              model.commits.size() > 0); guard++)
+          @(posedge ctl.clk);
+        env.wait_cycles(5);
+        env.write_reg(REG_STOP, 1, 0);
+        env.knobs.commit_hold = 0;
+      end
+      env.wait_end(100000);
+      env.check_registers();
+    end
   endtask
 
   // a stop and a result header in the same cycle, with the header released at a sweep of offsets
