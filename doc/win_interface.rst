@@ -522,7 +522,9 @@ states it has no effect. What happens depends on the window at cycle p:
   the stream stops.
 * A result header accepted before cycle p, a job that timed out before cycle
   p, or a commit packet in progress: the window is completed and its commit
-  packet sent as usual. Then the stream stops.
+  packet sent as usual. Then the stream stops. This holds for the final
+  window's packet and the empty end of a reference-only stream too, so the
+  stop packet follows them.
 
 The stream stops with a header-only commit packet with the stop and final
 flags, the first round t0, zero rounds committed, decoder status 15 and tag
