@@ -194,7 +194,9 @@ Every RW register resets to zero except ``RESULT_TIMEOUT``, which resets to
 ``0x000080`` (32,768 cycles, 512 us). That is more than twice the decoder's
 cycle bound at its reset settings (20 iterations, no search) for the largest
 table of the decoder's large build. The host must raise it with the decoder's
-trial budget. Counters are 32 bits and wrap. ``ROUNDS_IN`` and
+trial budget. Counters are 32 bits and wrap. A counter, ``STATUS``,
+``ROUNDS_IN`` and ``ROUNDS_DONE`` show an event at most four cycles after
+the cycle of the transfer that made it. ``ROUNDS_IN`` and
 ``ROUNDS_DONE`` are 32 bits, count from zero at each start and wrap.
 
 Settings (``CFG_M`` to ``RESULT_TIMEOUT``) and the map can be written only
