@@ -356,20 +356,23 @@ class win_tests;
     env.wait_cycles(VARS_MAX / 2 + 12);
     env.read_reg(REG_START_ERROR, value);
     env.configure(s);
-    for (int code = ERR_M_RANGE; code <= ERR_MAP_INDEX; code++) begin
+    // each code twice, so that a range fault is tried both at zero and above its limit
+    for (int step = 2 * ERR_M_RANGE; step <= 2 * ERR_MAP_INDEX + 1; step++) begin
+      int code = step / 2;
+      bit form = step % 2;
       bit [31:0] cfg_window;
       int entry = win_knobs::pick(0, s.vars - 1);
       s.settings(cfg_window);
       case (code)
-        ERR_M_RANGE: env.write_reg(REG_CFG_M, $urandom % 2 ? 0 : win_knobs::pick(M_ROUND_MAX + 1, 2047));
-        ERR_N_RANGE: env.write_reg(REG_CFG_N, $urandom % 2 ? 0 : win_knobs::pick(N_FRAME_MAX + 1, 4095));
-        ERR_W_RANGE: env.write_reg(REG_CFG_WINDOW, $urandom % 2 ? 0 : W_MAX + 1 + ($urandom % (31 - W_MAX)));
-        ERR_C_RANGE: env.write_reg(REG_CFG_WINDOW, {cfg_window[31:13], $urandom % 2 ? 5'd0 : 5'(s.w + 1), cfg_window[7:0]});
+        ERR_M_RANGE: env.write_reg(REG_CFG_M, form ? 0 : win_knobs::pick(M_ROUND_MAX + 1, 2047));
+        ERR_N_RANGE: env.write_reg(REG_CFG_N, form ? 0 : win_knobs::pick(N_FRAME_MAX + 1, 4095));
+        ERR_W_RANGE: env.write_reg(REG_CFG_WINDOW, form ? 0 : W_MAX + 1 + ($urandom % (31 - W_MAX)));
+        ERR_C_RANGE: env.write_reg(REG_CFG_WINDOW, {cfg_window[31:13], form ? 5'd0 : 5'(s.w + 1), cfg_window[7:0]});
         ERR_CHECKS_RANGE: begin
           env.write_reg(REG_CFG_M, M_ROUND_MAX);
           env.write_reg(REG_CFG_WINDOW, {19'd0, 5'd1, 3'd0, 5'(W_MAX)});
         end
-        ERR_VARS_RANGE: env.write_reg(REG_CFG_VARS, $urandom % 2 ? 0 : win_knobs::pick(VARS_MAX + 1, 8191));
+        ERR_VARS_RANGE: env.write_reg(REG_CFG_VARS, form ? 0 : win_knobs::pick(VARS_MAX + 1, 8191));
         ERR_TIMEOUT_ZERO: env.write_reg(REG_RESULT_TIMEOUT, 0);
         ERR_MAP_NOT_LOADED: begin
           reset_now();
