@@ -55,11 +55,14 @@ $(addprefix synth-,$(OSD_BUILDS)): SYNTH_SDC = syn/chv_osd_top.sdc
 $(addprefix synth-,$(OSD_BUILDS)): SYNTH_PATHS = syn/osd_timing_paths.tcl
 $(addprefix lint-tb-,$(OSD_BUILDS)): TB_BENCHES = dv/osd/tb_osd_top.f:tb_osd_top dv/osd/tb_osd_gate.f:tb_osd_top
 
+# Builds with kept modules are synthesized for proofs without stages, because the checker
+# refuses the stages of the whole reduced build as too large, and without them it leaves the
+# count of late lanes in chv_synd_parity undecided.
 synth-%: rtl/chv_%.f
 	$(call check_tools,$(SYNTH_TOOLS))
 	@mkdir -p build/syn
 	rm -rf build/syn/$(TOP)_$*.stages
-	$(call SYNTH_CMD,$<,$(TOP),build/syn/$(TOP)_$*.v,build/syn/$(TOP)_$*.stages,$(call kept_units,$*))
+	$(call SYNTH_CMD,$<,$(TOP),build/syn/$(TOP)_$*.v,build/syn/$(TOP)_$*.stages,$(call kept_units,$*),$(call kept_units,$*))
 
 # layout, its pass check, equivalence of the routed netlist and the gate-level test
 PNR_BUILDS ?= small reduced
@@ -89,10 +92,10 @@ check-layout-%:
 # make runs a recipe line that names MAKE even under -n, so the flat proof has a line of its own
 eqcheck-%:
 	$(call check_tools,$(EQ_TOOLS))
-	@test -f $(call routed_netlist,$*) || { echo "no routed netlist of build $*, run make pnr-$*" >&2; exit 1; }
+	@test -f $(call proof_netlist,$*) || { echo "no netlist $(call proof_netlist,$*), run make pnr-$*" >&2; exit 1; }
 	@test -d build/syn/$(TOP)_$*.stages || { echo "no synthesis stages of build $*, run make pnr-$*" >&2; exit 1; }
 	$(if $(call kept_units,$*),$(MAKE) -k $(call unit_proofs,$*))
-	$(if $(call kept_units,$*),,$(call EQ_PREPARE_CMD,rtl/chv_$*.f,$(TOP),$(call routed_netlist,$*),build/syn/$(TOP)_$*.stages,build/eq/$*) && $(call EQ_CMD,build/eq/$*))
+	$(if $(call kept_units,$*),,$(call EQ_PREPARE_CMD,rtl/chv_$*.f,$(TOP),$(call proof_netlist,$*),build/syn/$(TOP)_$*.stages,build/eq/$*) && $(call EQ_CMD,build/eq/$*))
 
 # one proof for each kept module, in its place in the top with the other kept modules as black
 # boxes, and one for the top with every unit boxed, each with its own folder and time budget.
