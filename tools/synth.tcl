@@ -9,6 +9,7 @@ set defines {}
 set libs {}
 set lefs {}
 set kept_modules {}
+set provable 0
 
 foreach {option value} $argv {
   switch -- $option {
@@ -23,6 +24,7 @@ foreach {option value} $argv {
     -lib { lappend libs $value }
     -lef { lappend lefs $value }
     -keep { lappend kept_modules $value }
+    -provable { set provable $value }
     default { error "synth.tcl: unknown option $option" }
   }
 }
@@ -103,6 +105,9 @@ read_rtl -top $top {*}$read_options $sources
 read_sdc $sdc
 
 set synth_options [list -removed $report_base.removed]
+if {$provable} {
+  lappend synth_options -provable
+}
 if {$stages ne ""} {
   lappend synth_options -stages $stages
 }

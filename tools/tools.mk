@@ -49,7 +49,9 @@ SIM_START_RANDOM = --two-state=random:{seed} --two-state-module $(TOP) --two-sta
 endif
 export SIM_START_RANDOM
 
-# synthesis on IHP SG13G2 at the slow corner, $(call ...,file list,top,netlist,stages folder,kept modules)
+# synthesis on IHP SG13G2 at the slow corner,
+# $(call ...,file list,top,netlist,stages folder,kept modules,provable)
+# provable leaves out the rewrites that eqcheck finds hardest to prove without stages
 include syn/sram_macros.mk
 STDCELL_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell
 SYNTH_LIBS = $(STDCELL_DIR)/lib/sg13g2_stdcell_slow_1p08V_125C.lib $(SRAM_SLOW_LIBS)
@@ -58,7 +60,7 @@ SYNTH_SDC ?= syn/chv_top.sdc
 SYNTH_PATHS ?= syn/timing_paths.tcl
 SYNTH_CMD = $(GATESYN) tools/synth.tcl -top $(2) -f $(1) -o $(3) -sdc $(SYNTH_SDC) -paths $(SYNTH_PATHS) \
 	-threads $(NPROC) -define CHV_SRAM_MACROS $(addprefix -lib ,$(SYNTH_LIBS)) $(addprefix -lef ,$(SYNTH_LEFS)) \
-	$(if $(4),-stages $(4)) $(addprefix -keep ,$(5))
+	$(if $(4),-stages $(4)) $(addprefix -keep ,$(5)) $(if $(6),-provable 1)
 
 # line, branch and cover-point coverage, filled in like the simulation templates
 VERILATOR_COVERAGE ?= verilator_coverage
