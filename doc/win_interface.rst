@@ -48,8 +48,8 @@ While ``rst_n`` is low and in the first cycle after it rises, every ready and
 valid output is low. From the second cycle after reset every port may accept
 a transfer.
 
-Reset ends any stream, clears every register but the map, the frame, the
-reference, the ring state, the window counter and every counter, and abandons
+Reset ends any stream, clears every register, the frame, the reference, the
+ring state, the window counter and every counter among them, and abandons
 any packet in progress on every port. The map memory keeps its contents, but
 a start is refused until the map has been written again (``MAP_NOT_LOADED``).
 
@@ -374,8 +374,8 @@ count C' is L - t0 and its rounds past L - 1 count as past the last round.
 Otherwise C' is C.
 
 A stream in reference mode whose only round is the reference ends at once
-with a header-only commit packet with the final flag, zero rounds committed
-and no decoder job.
+with a header-only commit packet with the final flag, zero rounds committed,
+decoder status 15, tag 0 and no decoder job.
 
 Windows are strictly sequential. A window is formed only after the previous
 window's commit packet has been sent completely, so at most one decoder job
