@@ -414,8 +414,8 @@ Window tags
 
 The manager keeps a window counter that counts every window formed, across
 streams, and is cleared only by reset. A window's tag is the counter's low 8
-bits. A syndrome packet or a result left over from an earlier window
-therefore never carries the tag of the window that is waiting.
+bits. A syndrome packet or a result left over from any of the 255 windows
+before never carries the tag of the window that is waiting.
 
 Submit
 ~~~~~~
