@@ -4,6 +4,7 @@
 dv/tb/chv_if.sv
 dv/tb/chv_tb_pkg.sv
 dv/tb/chv_restore_mon.sv
+dv/sva/chv_regs_q_sva.sv
 dv/sva/chv_top_sva.sv
 dv/sva/chv_code_sva.sv
 dv/sva/chv_cnu_sva.sv
