@@ -45,6 +45,15 @@ export HOLD_SLACK_MARGIN = 0.2
 export SETUP_SLACK_MARGIN = 0.5
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.6
+
+# the reduced build with the same-row forward crowded global routing round the
+# prior and flag macros of chv_code (291% of capacity), so it gets a larger die,
+# a lower density and a wider halo, the settings of its passing layout on 8c97e73
+ifeq ($(CHV_BUILD),reduced)
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.5
+export MACRO_PLACE_HALO = 40 40
+endif
 export USE_FILL = 1
 
 # fill cells only, because the decap cells break rule M1.b in the kit's DRC deck
