@@ -216,20 +216,20 @@ one from the cycle after the event and ``irq`` rises one cycle later. A bit is
 cleared by writing one to it, and a clearing write performed in the cycle of
 an event that sets the bit leaves it set.
 
-===  ================  =======================================================
-Bit  Name              Set when
-===  ================  =======================================================
-0    ``COMMIT``        the last beat of any commit packet is sent
-1    ``FAILED``        the last beat of a commit packet with the failure
-                       flag is sent
-2    ``END``           the last beat of a commit packet with the final flag
-                       is sent
+===  =================  =======================================================
+Bit  Name               Set when
+===  =================  =======================================================
+0    ``COMMIT``         the last beat of any commit packet is sent
+1    ``FAILED``         the last beat of a commit packet with the failure
+                        flag is sent
+2    ``END``            the last beat of a commit packet with the final flag
+                        is sent
 3    ``START_REFUSED``  a start request is refused
-4    ``BAD_ROUND``     a round is marked bad
-5    ``STALE``         a result packet is drained as stale
-6    ``DROPPED``       a round packet is drained outside a stream
-7    ``STARTED``       a start check passes and the stream runs
-===  ================  =======================================================
+4    ``BAD_ROUND``      a round is marked bad
+5    ``STALE``          a result packet is drained as stale
+6    ``DROPPED``        a round packet is drained outside a stream
+7    ``STARTED``        a start check passes and the stream runs
+===  =================  =======================================================
 
 Map
 ---
