@@ -83,7 +83,7 @@ Signal              From, to             Meaning
 ``checking``        regs, intake         start check running (intake holds)
 ``stream_start``    regs, all            the start check passed: clear the
                                          stream state and run
-``stop_req``        regs, seq, intake    registered pulse, high in the cycle
+``stop_req``        regs, seq            registered pulse, high in the cycle
                                          in which the STOP write's BVALID rises
                                          (cycle p), only while ``seq_state`` is
                                          running

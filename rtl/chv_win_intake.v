@@ -13,7 +13,6 @@ module chv_win_intake (
     input wire [    `CHV_WIN_M_W-1:0] cfg_m,
     input wire                        checking,
     input wire                        stream_start,
-    input wire                        stop_req,
     input wire [`CHV_WIN_STATE_W-1:0] seq_state,
     input wire [`CHV_WIN_ROUND_W-1:0] t0,
 
@@ -67,9 +66,9 @@ module chv_win_intake (
   wire ring_full = (slots_used == SLOTS[COUNT_W-1:0]);
   wire unused_t0_bits = ^t0[ROUND_W-1:COUNT_W];
 
-  // a first beat is written only while the stream runs and waits for rounds. The stop takes effect
-  // in the cycle of stop_req, one cycle before the state shows it.
-  wire take_rounds = (seq_state == `CHV_WIN_STATE_RUN) && !stop_req && !last_received_reg;
+  // a first beat is written only while the stream runs and waits for rounds. The state shows the
+  // stop already in the cycle of the stop request.
+  wire take_rounds = (seq_state == `CHV_WIN_STATE_RUN) && !last_received_reg;
 
   // checking lasts through the stream_start cycle, so the port holds until the state is running
   wire ready_base = ready_ok_reg && !checking;

@@ -282,7 +282,6 @@ module chv_win_top (
       .cfg_m(cfg_m),
       .checking(checking),
       .stream_start(stream_start),
-      .stop_req(stop_req),
       .seq_state(seq_state),
       .t0(t0),
       .rounds_in(rounds_in),

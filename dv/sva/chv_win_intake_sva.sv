@@ -14,7 +14,6 @@ module chv_win_intake_sva (
     input wire [    `CHV_WIN_M_W-1:0] cfg_m,
     input wire                        checking,
     input wire                        stream_start,
-    input wire                        stop_req,
     input wire [`CHV_WIN_STATE_W-1:0] seq_state,
     input wire [`CHV_WIN_ROUND_W-1:0] t0,
 
@@ -52,7 +51,7 @@ module chv_win_intake_sva (
 
   wire               accept = s_axis_round_tvalid && s_axis_round_tready;
   wire               running = (seq_state == `CHV_WIN_STATE_RUN);
-  wire               taking = running && !stop_req && !last_received;
+  wire               taking = running && !last_received;
   wire  [      31:0] words = (32'(cfg_m) + 32'd63) / 32'd64;
   wire  [      31:0] in_use = rounds_in - t0;
 
