@@ -423,13 +423,20 @@ its buffer is freed at ``TLAST``. Tail beats of a packet cut by a reset
 arrive as a new packet and are paired or drained by their tag like any
 other.
 
-When ``SYND_TIMEOUT`` is nonzero, the oldest waiting job is rejected with
-``SYND_TIMEOUT`` (``0x05``) once it has been the oldest waiting job for
-``256 * SYND_TIMEOUT`` cycles without its packet starting.
-
 The block has two syndrome buffers. A job holds one from its packet's first
 beat until its decoding ends, so the next job's syndrome loads while the
 current job decodes.
+
+When ``SYND_TIMEOUT`` is nonzero, a job whose packet does not come is
+rejected with ``SYND_TIMEOUT`` (``0x05``). A job is waiting from the cycle
+after its submit write is performed. A cycle counts toward its limit when the
+job is the oldest waiting job and at least one syndrome buffer is free in
+that cycle. At a packet boundary these are exactly the cycles in which
+``s_axis_tready`` is high, so cycles in which the block holds a packet back
+never count. The job is rejected in its ``256 * SYND_TIMEOUT``-th counted
+cycle, unless a first beat that pairs with it or with a younger waiting job
+is taken in that cycle, which wins. From the next cycle on the job is no
+longer waiting.
 
 Order of completion
 ~~~~~~~~~~~~~~~~~~~

@@ -188,15 +188,20 @@ module chv_synd_intake #(
   wire beat_done = beat_write && s_axis_tlast && at_expected_end && count_ok;
   wire beat_fail = beat_write && (s_axis_tlast ? !(at_expected_end && count_ok) : at_expected_end);
 
-  assign s_axis_tready = packet_reg || (oldest_found && (buf_busy != 2'b11));
+  wire buf_free = (buf_busy != 2'b11);
 
-  // syndrome wait limit, compared on the stored count to keep it off the head-slot path
+  assign s_axis_tready = packet_reg || (oldest_found && buf_free);
+
+  // syndrome wait limit, compared on the stored count to keep it off the head-slot path.
+  // cycles with both buffers in use do not count, because the block itself holds the packet back.
   wire wait_same = oldest_found && wait_track_reg && (oldest_slot == wait_slot_reg);
   wire [COUNT_W-1:0] wait_count_more = (&wait_count_reg) ? wait_count_reg : wait_count_reg + 1'b1;
   wire wait_limit = (synd_timeout != {`CHV_TIMEOUT_W{1'b0}}) &&
       (wait_count_more[COUNT_W-1:8] >= synd_timeout);
-  wire [COUNT_W-1:0] wait_cycles = wait_same ? wait_count_more : {{(COUNT_W - 1) {1'b0}}, 1'b1};
-  wire timeout_fire = wait_same && wait_limit && !(accept && pair_hit);
+  wire [COUNT_W-1:0] wait_held = wait_same ? wait_count_reg : {COUNT_W{1'b0}};
+  wire [COUNT_W-1:0] wait_counted = wait_same ? wait_count_more : {{(COUNT_W - 1) {1'b0}}, 1'b1};
+  wire [COUNT_W-1:0] wait_cycles = buf_free ? wait_counted : wait_held;
+  wire timeout_fire = wait_same && buf_free && wait_limit && !(accept && pair_hit);
 
   always @(posedge clk) begin
     if (!rst_n) begin
