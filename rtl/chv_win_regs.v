@@ -497,7 +497,7 @@ module chv_win_regs (
   assign regs_map_wdata = {map_data_reg, map_data_reg};
   assign regs_map_wmask = map_half_reg ? {32'hFFFF_FFFF, 32'd0} : {32'd0, 32'hFFFF_FFFF};
 
-  // stop request, cycle p is the one in which its response is valid
+  // stop request in cycle p, for a STOP performed while running
   always @(posedge clk) begin
     if (!rst_n) begin
       stop_reg <= 1'b0;

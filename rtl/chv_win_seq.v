@@ -631,7 +631,8 @@ module chv_win_seq (
   end
 
   // outputs
-  // the stopping state shows from cycle p, in which the stop request arrives
+  // Stopping shows from cycle p. A request that finds the stream idle there, because
+  // the final packet ended in the cycle of the STOP write, is dropped.
   assign seq_state = stop_now ? `CHV_WIN_STATE_STOP : state_reg;
   // t0 is 1 from the cycle after the reference round's TLAST, before its load
   assign t0 = t0_now;

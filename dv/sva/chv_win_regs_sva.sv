@@ -226,11 +226,16 @@ module chv_win_regs_sva (
   check_ends :
   assert property (check_owed && check_cycles == check_limit |-> start_reg || refused_reg);
 
-  // stop in the cycle its response is valid, only while running
+  // A stop is requested in cycle p for a STOP performed while running. The request takes
+  // effect only if the stream still runs in cycle p, which the sequencer's checker holds.
+  wire stop_write = wr_en && wr_offset == `CHV_WIN_REG_STOP;
+
   stop_after_write :
-  assert property (stop_req |-> $past(
-      wr_en && wr_offset == `CHV_WIN_REG_STOP
-  ) && s_axil_bvalid && seq_state == `CHV_WIN_STATE_STOP);
+  assert property (settled |-> stop_req == $past(
+      stop_write && seq_state == `CHV_WIN_STATE_RUN
+  ) && (!stop_req || $rose(
+      s_axil_bvalid
+  )));
 
   // interrupt
   irq_registered :

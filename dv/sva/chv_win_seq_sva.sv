@@ -125,9 +125,12 @@ module chv_win_seq_sva (
   start_runs :
   assert property (stream_start |=> running && t0 == '0);
 
+  // stopping is entered exactly in a running cycle with a stop request, so a request in any
+  // other state has no effect
   stop_enters_stopping :
-  assert property (stop_req && running |-> seq_state == `CHV_WIN_STATE_STOP ##1
-      seq_state == `CHV_WIN_STATE_STOP);
+  assert property (settled |-> $rose(
+      seq_state == `CHV_WIN_STATE_STOP
+  ) == (stop_req && running) and (stop_req && running |=> seq_state == `CHV_WIN_STATE_STOP));
 
   // one job at a time, tags from the window counter
   submit_when_no_window :

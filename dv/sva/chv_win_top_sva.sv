@@ -429,7 +429,7 @@ module chv_win_top_sva (
   always_ff @(posedge clk) begin
     if (!rst_n || stream_start) begin
       stopped <= 1'b0;
-    end else if (stop_req) begin
+    end else if (stop_req && seq_state == `CHV_WIN_STATE_STOP) begin
       stopped <= 1'b1;
     end
   end
