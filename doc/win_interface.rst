@@ -507,9 +507,13 @@ off.
 Stop
 ----
 
-A write to ``STOP`` in the running state requests a stop. It takes effect in
-the cycle in which its write response is first valid (cycle p). In other
-states it has no effect. What happens depends on the window at cycle p:
+A write to ``STOP`` requests a stop. The stop takes effect in the cycle in
+which the write response is first valid (cycle p), and only when the state is
+running both in the cycle in which the write is performed (the cycle before
+p) and in cycle p. Otherwise the write has no effect. A write performed in the
+cycle of the last beat of the final window's commit packet, or of the empty
+end packet, has no effect, because the state is idle from the next cycle.
+What happens depends on the window at cycle p:
 
 * No job outstanding and no submit write in progress (waiting for rounds,
   loading the reference, or between windows): the stream stops at once.
@@ -583,7 +587,9 @@ cycle                                     committed as usual, one accepted in
                                           cycle p or later is drained
 start while stopping or checking          refused with ``BUSY``
 two starts                                the second is refused with ``BUSY``
-stop while idle or checking               no effect
+stop while idle, checking or stopping     no effect
+stop performed in the cycle of the last   no effect, because the state is idle
+beat of a final or empty end packet       in cycle p
 round at the first beat in the cycle a    the round waits one cycle, because
 commit frees slots of a full ring         the slot is free from the cycle
                                           after the decision

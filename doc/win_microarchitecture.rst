@@ -83,10 +83,11 @@ Signal              From, to             Meaning
 ``checking``        regs, intake         start check running (intake holds)
 ``stream_start``    regs, all            the start check passed: clear the
                                          stream state and run
-``stop_req``        regs, seq            registered pulse, high in the cycle
-                                         in which the STOP write's BVALID rises
-                                         (cycle p), only while ``seq_state`` is
-                                         running
+``stop_req``        regs, seq            registered pulse in the cycle in
+                                         which the STOP write's BVALID rises
+                                         (cycle p), for a write performed while
+                                         ``seq_state`` is running, and acted on
+                                         only if seq still runs in cycle p
 ``seq_state``       seq, regs, intake,   ``STATE_IDLE``, ``STATE_RUN`` or
                     top                  ``STATE_STOP``; regs reports
                                          ``STATE_CHECK`` while ``checking``;
