@@ -43,11 +43,13 @@ The block has one clock, ``clk``, specified at 64 MHz, and one synchronous
 active-low reset, ``rst_n``. There is a single clock domain, so a reset always
 resets the whole block.
 
-While ``rst_n`` is low and in the first cycle after it rises, every ready and
-valid output is low (``s_axil_awready``, ``s_axil_wready``,
-``s_axil_arready``, ``s_axil_bvalid``, ``s_axil_rvalid``, the same on
-``s_axi``, ``s_axis_tready``, ``m_axis_tvalid``) and ``irq`` is low. From the
-second cycle after reset every port may accept a transfer.
+From the first rising edge of ``clk`` at which ``rst_n`` is low until the end
+of the first cycle after it rises, every ready and valid output
+(``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``, ``s_axil_bvalid``,
+``s_axil_rvalid``, the same on ``s_axi``, ``s_axis_tready``,
+``m_axis_tvalid``) and ``irq`` are low. A transfer in the cycle in which
+``rst_n`` falls is abandoned with the rest of the state. From the second cycle
+after reset every port may accept a transfer.
 
 Reset clears every register, both queues, the counters, the committed-code
 state (the code reads as not committed) and any job in flight. A packet that
@@ -136,11 +138,14 @@ The register port accepts a read address and a write address and data
 independently, one of each at a time, and performs one transaction at a
 time. When a read and a write are both waiting, the read is performed
 first. A write is performed when both its address and data have been
-accepted, and its response follows. No ready or valid output of any port
-depends combinationally on an input of that port. Bits
-``[1:0]`` of an address are ignored. A read or write of an offset that is not
-in the map gets ``SLVERR`` (read data zero). A write to a read-only register
-is ignored and gets ``OKAY``. A write-only register reads as zero.
+accepted, and ``s_axil_bvalid`` rises in the cycle after the one in which it
+is performed. That cycle is the write's perform cycle wherever this document
+compares a write with other events. No ready or valid output of any port
+depends combinationally on an input of that port. Bits ``[1:0]`` of an
+address are ignored. A read or write of an offset that is not in the map gets
+``SLVERR`` (read data zero). A write to a read-only register is ignored and
+gets ``OKAY``. A write-only register reads as zero. Bits not named in a
+register read as zero and are ignored on write.
 
 ======  ================  ====  ===============================================
 Offset  Name              Type  Fields
@@ -198,11 +203,12 @@ states both read zero, except that the not-committed state reports error code
 ``0x01``.
 
 The interrupt output is the OR of ``IRQ_STATUS & IRQ_ENABLE``. ``done`` is
-set when the last beat of any result packet is sent, ``error`` when that
-packet's status is not success, ``commit`` when a check pass ends, ``refused``
-when a submit or a commit request is refused, and the overflow bit when a
-completion record is lost because the completion queue is full (the record is
-dropped, the result packet is not affected).
+set at the end of any result packet, ``error`` at the end of one whose status
+is not success, ``commit`` when a check pass ends, ``refused`` when a submit or
+a commit request is refused, and the overflow bit when a completion record is
+lost because the completion queue is full (the record is dropped, the result
+packet is not affected). The end of a result packet takes effect in the cycle
+after its last beat (see `Order of completion`_).
 
 Loading the code
 ----------------
@@ -217,8 +223,8 @@ A commit request is refused, with no other effect, while any job is queued or
 running or while a check pass runs. A refused request sets the refused bit of
 ``CODE_STATUS`` (cleared by the next accepted request), the ``refused``
 interrupt bit and ``CNT_REFUSED``. A job counts as queued or running from the
-cycle its submit write is performed until the last beat of its result packet
-has been sent.
+cycle its submit write is performed through the cycle after the last beat of
+its result packet.
 
 Any ``s_axi`` write beat that is accepted into the edge table clears the
 committed state to not committed.
@@ -411,8 +417,9 @@ tags of all waiting jobs:
 * If a younger waiting job has the tag (the oldest such job when tags
   repeat), every older waiting job is rejected with ``SYND_MISSING``
   (``0x04``) and the packet is the younger job's syndrome.
-* Otherwise the whole packet is drained to ``TLAST`` and counted in
-  ``CNT_STRAY``.
+* Otherwise the whole packet is drained to ``TLAST``. It is counted in
+  ``CNT_STRAY`` in the cycle after its first beat, so a counter clear
+  performed in the first beat's cycle does not remove the count.
 
 A syndrome packet must have exactly ``ceil(M/64)`` beats with ``TLAST`` on the
 last and a bit count equal to M. A packet whose ``TLAST`` comes early, whose
@@ -446,17 +453,20 @@ starts when the previous job's result packet has been sent completely and
 the job is rejected, aborted or has its whole syndrome. A rejected or aborted
 job completes at once with a result header only. A job with a syndrome
 decodes and completes with a header and, where stated below, its correction.
-When a result's last beat is sent, a completion record (tag, status, error
-code) is pushed into the completion queue, which the host pops by reading
-``COMPL``.
+The end of a result packet takes effect in the cycle after its last beat. In
+that cycle ``done`` and ``error`` are set, the completion record (tag, status,
+error code) is pushed into the completion queue (or dropped, setting the
+overflow bit), and ``CNT_JOBS`` and ``CNT_FAILED`` count. The host pops the
+completion queue by reading ``COMPL``.
 
 Abort
 ~~~~~
 
 A write of a tag to ``ABORT`` selects the oldest job with that tag that has
 been submitted and whose result has not started. If no such job exists, the
-write has no effect. Because the write names the job, an abort that arrives
-after its job has finished never touches the next job.
+write has no effect. An abort that arrives after its job has finished
+therefore never touches a later job with another tag. A later job with the
+same tag is selected by the rule above.
 
 * A job that is still queued (waiting for its syndrome, loading it, or with
   its syndrome complete) or that is initializing is aborted at once. It
@@ -722,10 +732,12 @@ and fixed term are::
    RC = ceil(N / LANES) + T * IC + (W + 25 + S) + 1 + ceil(N / 64) + 4
 
 Every job completes within ``(maximum iterations + budget * trial iterations)
-* IC + RC`` cycles, counted from the latest of the cycle its submit write is
+* IC + RC`` cycles, counted from its latest reference event to the last beat
+of its result packet, less every cycle in which ``m_axis_tvalid`` is high and
+``m_axis_tready`` low. The reference events are the cycle its submit write is
 performed, the last beat of its syndrome packet and the last beat of the
-previous result packet, to the last beat of its result packet, less every
-cycle in which ``m_axis_tvalid`` is high and ``m_axis_tready`` low.
+previous result packet. For a job that is rejected, or aborted while queued,
+the rejection or the abort is also a reference event.
 
 The terms come from the following latencies. A sweep takes at most 2W + 1
 issue cycles, because each of its W rows stalls at most one cycle behind its
@@ -785,9 +797,24 @@ The counters cover completed sweeps only, so rows issued behind a sweep that
 ends the job are not counted. For every sweep whose boundary decision is
 made, ``PERF_SWEEPS`` adds one, ``PERF_SLOTS`` adds the active slots of its
 W rows (the table's edge count), and ``PERF_CYCLES`` adds the cycles from
-the issue of its first row through the issue of its last row, which is W
-when no row stalls. Stall and hold cycles inside that span are counted. The
-parity-only pass is not counted. The lane utilization per iteration of a run is
+the issue of its first row through the issue of its last row. That span holds
+the W issue cycles and every cycle in which the issue waits, for a row that
+stalls in RD or for the one-cycle hold of a first row at WB (see `Cycle
+bound`_). When no row stalls and W is 2 or more, the first row of every sweep
+but the first of a phase is held. The hold falls inside the span of its own
+sweep when W is 5 or more, inside the span of the next sweep when W is 3, and
+outside every span when W is 2 or 4. With no stall, sweep j of a phase
+therefore adds:
+
+===========  =======  =======  =======
+W            j = 1    j = 2    j >= 3
+===========  =======  =======  =======
+1, 2 or 4    W        W        W
+3            W        W        W + 1
+5 or more    W        W + 1    W + 1
+===========  =======  =======  =======
+
+The parity-only pass is not counted. The lane utilization per iteration of a run is
 ``PERF_SLOTS / (LANES * PERF_CYCLES)``, and ``PERF_SLOTS`` equals
 ``PERF_SWEEPS`` times the edge count for one committed table.
 
@@ -820,8 +847,9 @@ beat in the same cycle                           timeout
 an interrupt event and a write-one-to-clear of   the bit stays set
 the same bit in the same cycle
 submit into a full queue                         refused, no result
-abort write and the job's own completion         abort of a finished job has
-                                                 no effect, see `Abort`_
+abort write and the job's own completion         the abort does not reach a
+                                                 job whose result has started,
+                                                 see `Abort`_
 abort write in the cycle of the pass summary     the job ends aborted, with the
 or of the search's end that would end the job    correction, best U,
 without success                                  iterations, trials and sweeps

@@ -581,84 +581,110 @@ Tests
 
 Every test runs in both builds.
 
-====================  =========================================================
-Test                  Contents and aim
-====================  =========================================================
-``model_selftest``    the model alone against hand-worked packets: a two-window
-                      stream of m 3, n 4, W 2, C 1, N 6, a reference-mode
-                      stream with a long round and a submit error, a timeout
-                      whose late result is stale, and the counters and
-                      ``IRQ_STATUS`` after them
-``smoke``             one clean stream with true corrections, frame against the
-                      injected errors
-``truth``             six clean streams with data error rates of 10 to 40 per
-                      thousand under random backpressure, frame against the
-                      injected errors
-``random``            eight random streams with every answer mode drawn by
-                      weight, random backpressure and gaps, interrupt clears
-                      and register reads throughout, and about one stream in
-                      six reset and one in four of the others stopped at a
-                      random point. ``random_regress`` is the same test on
-                      seeds that found faults in the design or the checkers
-``wm1``               window 0 rejected by the decoder before its packet is
-                      taken, so the packet stays presented until a later
-                      submit, with the commit sink held until the ring is
-                      full, then more windows, a stop and a new stream. The
-                      full ring and a stray packet at the decoder are required
-``wm2``               a data error in round 1 and a window that fails in each
-                      of nine ways (no answer, late rejection, no correction,
-                      short, submit error, late answer, long, bad status,
-                      ``TLAST`` on beat 0), frame against the injected errors
-                      through the folding into the next window
-``wm3``               measurement errors at the first round and at commit
-                      boundaries with W 4 and C 2, in both reference modes,
-                      frame against the injected errors
-``wm4``               resets with a syndrome, a result and a round packet in
-                      flight, each followed by a checked stream, then a decoder
-                      that never answers, so windows time out while rounds
-                      arrive, and a stop with a job outstanding. Two timeouts
-                      are required
-``wm5``               m of 65, 129, ``M_ROUND_MAX - 63`` and ``M_ROUND_MAX``,
-                      and a last stream with n at ``N_FRAME_MAX`` and the most
-                      window variables, every window against the cycle bound
-``bad_rounds``        short and long rounds at round 0, C - 1, C, two in a row
-                      and the last round
-``final_window``      final windows with C' below C and below W, and a
-                      reference-mode stream of one round. A final window below
-                      both is required
-``rounds_outside``    rounds before the start and after the last round, which
-                      must be drained
-``start_refused``     a start with nothing written, each start code from
-                      ``M_RANGE`` to ``MAP_INDEX`` in turn (``MAP_NOT_LOADED``
-                      after a reset), ``START_ERROR`` read after each, a stop
-                      during the check and a second start while running
-``all_zero``          a stream with no error, whose frame must stay zero
-``stop_phases``       a stop while waiting for rounds, during the submit, with
-                      a job outstanding, while the result is taken, while the
-                      commit packet is held, with a result about to be sent and
-                      while the timeout's abort is in flight. A stop in each of
-                      the phases of ``stop_cp`` is required
-``stop_result``       a stop and a result header released 0 to 4 cycles after
-                      the ``STOP`` write, repeated until a header falls in
-                      cycle p, which is required
-``writes_running``    settings and map writes while running, which must get
-                      ``SLVERR`` and change nothing
-``resets``            resets while idle and at random points of four streams,
-                      the last restarted after one map write only, since the
-                      map keeps its contents, frame against the injected errors
-``registers``         every kind of offset read and written, unmapped offsets
-                      and the ends of the windows, unaligned addresses, a read
-                      and a write waiting together (the read sees the old
-                      value) and writes to read-only registers, then a stream
-``early_result``      a rejected job's result that arrives before the submit's
-                      response and is stale, so the window times out, and the
-                      same followed by a stop whose abort waits the full time.
-                      The stale result and the timeout are required
-``stop_final``        a stop while the final window's commit packet is held, in
-                      the cycle after the ``TLAST`` of a reference round that
-                      is the only round, and while that stream's empty end
-                      packet is held
-====================  =========================================================
+=======================  ======================================================
+Test                     Contents and aim
+=======================  ======================================================
+``model_selftest``       the model alone against hand-worked packets: a
+                         two-window stream of m 3, n 4, W 2, C 1, N 6, a
+                         reference-mode stream with a long round and a submit
+                         error, a timeout whose late result is stale, and the
+                         counters and ``IRQ_STATUS`` after them
+``smoke``                one clean stream with true corrections, frame against
+                         the injected errors
+``truth``                six clean streams with data error rates of 10 to 40
+                         per thousand under random backpressure, frame against
+                         the injected errors
+``random``               eight random streams with every answer mode drawn by
+                         weight, random backpressure and gaps, interrupt clears
+                         and register reads throughout, and about one stream in
+                         six reset and one in four of the others stopped at a
+                         random point. ``random_regress`` is the same test on
+                         seeds that found faults in the design or the checkers
+``wm1``                  window 0 rejected by the decoder before its packet is
+                         taken, so the packet stays presented until a later
+                         submit, with the commit sink held until the ring is
+                         full, then more windows, a stop and a new stream. The
+                         full ring and a stray packet at the decoder are
+                         required
+``wm2``                  a data error in round 1 and a window that fails in
+                         each of nine ways (no answer, late rejection, no
+                         correction, short, submit error, late answer, long,
+                         bad status, ``TLAST`` on beat 0), frame against the
+                         injected errors through the folding into the next
+                         window
+``wm3``                  measurement errors at the first round and at commit
+                         boundaries with W 4 and C 2, in both reference modes,
+                         frame against the injected errors
+``wm4``                  resets with a syndrome, a result and a round packet in
+                         flight, each followed by a checked stream, then a
+                         decoder that never answers, so windows time out while
+                         rounds arrive, and a stop with a job outstanding. Two
+                         timeouts are required
+``wm5``                  m of 65, 129, ``M_ROUND_MAX - 63`` and
+                         ``M_ROUND_MAX``, and a last stream with n at
+                         ``N_FRAME_MAX`` and the most window variables, every
+                         window against the cycle bound
+``bad_rounds``           short and long rounds at round 0, C - 1, C, two in a
+                         row and the last round
+``final_window``         final windows with C' below C and below W, and a
+                         reference-mode stream of one round. A final window
+                         below both is required
+``rounds_outside``       rounds before the start and after the last round,
+                         which must be drained
+``start_refused``        a start with nothing written, each start code from
+                         ``M_RANGE`` to ``MAP_INDEX`` in turn
+                         (``MAP_NOT_LOADED`` after a reset), ``START_ERROR``
+                         read after each, a stop during the check and a second
+                         start while running
+``all_zero``             a stream with no error, whose frame must stay zero
+``stop_phases``          a stop while waiting for rounds, during the submit,
+                         with a job outstanding, while the result is taken,
+                         while the commit packet is held, with a result about
+                         to be sent and while the timeout's abort is in flight.
+                         A stop in each of the phases of ``stop_cp`` is
+                         required
+``stop_result``          a stop and a result header released 0 to 4 cycles
+                         after the ``STOP`` write, repeated until a header
+                         falls in cycle p, which is required
+``writes_running``       settings and map writes while running, which must get
+                         ``SLVERR`` and change nothing
+``resets``               resets while idle and at random points of four
+                         streams, the last restarted after one map write only,
+                         since the map keeps its contents, frame against the
+                         injected errors
+``registers``            every kind of offset read and written, unmapped
+                         offsets and the ends of the windows, unaligned
+                         addresses, a read and a write waiting together (the
+                         read sees the old value) and writes to read-only
+                         registers, then a stream
+``early_result``         a rejected job's result that arrives before the
+                         submit's response and is stale, so the window times
+                         out, and the same followed by a stop whose abort waits
+                         the full time. The stale result and the timeout are
+                         required
+``stop_final``           a stop while the final window's commit packet is held,
+                         in the cycle after the ``TLAST`` of a reference round
+                         that is the only round, and while that stream's empty
+                         end packet is held
+``stop_at_final``        a STOP performed in each cycle from four before to two
+                         after a change of state, one stream each: the last
+                         beat of a final window's commit packet, held by the
+                         sink and taken in cycle R, the same for the empty end
+                         packet of a reference-only stream, and the first
+                         running cycle, in which a round offered during the
+                         start check is first taken. A stop packet is required
+                         exactly when the state was running both in the write's
+                         cycle and in the next, and so are the ``OKAY``
+                         response, the idle state after the stream and every
+                         offset
+``stale_behind_result``  a two-beat packet with the tag of an earlier window
+                         whose first beat is taken 0 to 4 cycles after the last
+                         beat of a window's result, with status 0 to 3 or 4 to
+                         15 and either correction flag, behind results of
+                         success, invalid, aborted, late rejection, no
+                         correction and bad status, the frame read after each
+                         stream. Every status at every gap is required
+=======================  ======================================================
 
 System test
 -----------

@@ -11,6 +11,8 @@ class win_knobs;
   int res_delay = 30;
   int res_gap_pct = 10;
   bit commit_hold;
+  bit commit_step;
+  int commit_open_at = -1;
 
   static function int pick(int low, int high);
     if (high <= low) return low;
@@ -380,17 +382,33 @@ endclass
 
 class win_sink;
   virtual win_stream_if vif;
+  virtual win_ctl_if ctl;
   win_knobs knobs;
-  function new(virtual win_stream_if vif, win_knobs knobs);
+  bit holding;
+
+  function new(virtual win_stream_if vif, win_knobs knobs, virtual win_ctl_if ctl = null);
     this.vif = vif;
     this.knobs = knobs;
+    this.ctl = ctl;
   endfunction
 
+  // commit_step takes one beat at a time and holds the last beat of a final packet, and from the cycle
+  // commit_open_at, which needs ctl, the sink is ready whatever the other knobs say
   task automatic run();
     int stall;
+    bit first = 1;
+    bit final_packet;
     forever begin
       @(posedge vif.clk);
-      if (knobs.commit_hold) vif.tready <= 0;
+      if (ctl != null && !ctl.rst_n) first = 1;
+      else begin
+        if (vif.tvalid && first) final_packet = vif.tdata[16];
+        if (vif.tvalid && vif.tready) first = vif.tlast;
+      end
+      holding = knobs.commit_step && vif.tvalid && vif.tlast && final_packet && !vif.tready;
+      if (ctl != null && knobs.commit_open_at >= 0 && ctl.cycle + 1 >= knobs.commit_open_at) vif.tready <= 1;
+      else if (knobs.commit_hold) vif.tready <= 0;
+      else if (knobs.commit_step) vif.tready <= vif.tvalid && !vif.tready && !(vif.tlast && final_packet);
       else if (stall > 0) begin
         stall--;
         vif.tready <= 0;
@@ -417,6 +435,15 @@ class win_result;
   bit [63:0] beats[$];
   bit [7:0] tag;
   int ready_cycle;
+  win_result behind;
+  int behind_gap;
+endclass
+
+// a two-beat packet with another tag, sent gap cycles after the last beat of a window's result
+class win_behind;
+  int gap;
+  int status;
+  bit follows;
 endclass
 
 // stands in for the decoder: m_axil slave, syndrome sink and result source
@@ -436,6 +463,7 @@ class win_responder;
 
   win_job jobs[$];
   win_result results[$];
+  win_behind behind[$];
   int submits;
   int aborts;
   int strays;
@@ -481,6 +509,7 @@ class win_responder;
   function void reset();
     jobs.delete();
     results.delete();
+    behind.delete();
   endfunction
 
   function void new_stream(win_stream s);
@@ -619,6 +648,23 @@ class win_responder;
       end
       default: job.answered = 0;
     endcase
+    if (job.answered && behind.size() > 0)
+      for (int k = results.size() - 1; k >= 0; k--)
+        if (results[k].tag == job.tag) begin
+          attach_behind(results[k], job, behind.pop_front());
+          break;
+        end
+  endfunction
+
+  // the tag of a window up to 200 before, never that of the job or of a window soon after it
+  function void attach_behind(win_result result, win_job job, win_behind spec);
+    win_result stale = new();
+    stale.tag = 8'(job.tag - win_knobs::pick(1, 200));
+    stale.beats.push_back({16'($urandom), 16'($urandom), 8'($urandom), 8'($urandom), 3'($urandom), spec.follows,
+                           4'(spec.status), stale.tag});
+    stale.beats.push_back({$urandom, $urandom});
+    result.behind = stale;
+    result.behind_gap = spec.gap;
   endfunction
 
   function void submit(bit [7:0] tag, output bit [1:0] resp);
@@ -771,20 +817,28 @@ class win_responder;
       result = results.pop_front();
       begin
         int epoch = ctl.resets;
-        foreach (result.beats[i]) begin
-          if (i > 0) while (win_knobs::chance(knobs.res_gap_pct)) @(posedge ctl.clk);
-          if (ctl.resets != epoch) break;
-          res.tdata <= result.beats[i];
-          res.tuser <= {16'd0, result.tag};
-          res.tlast <= i == result.beats.size() - 1;
-          res.tvalid <= 1;
-          do @(posedge ctl.clk); while (!(res.tvalid && res.tready && ctl.rst_n) && ctl.resets == epoch);
-          res.tvalid <= 0;
-          res.tlast <= 0;
-          if (ctl.resets != epoch) break;
+        send_result(result, epoch, knobs.res_gap_pct);
+        if (result.behind != null && ctl.resets == epoch) begin
+          repeat (result.behind_gap) @(posedge ctl.clk);
+          send_result(result.behind, epoch, 0);
         end
-        sent_results++;
       end
     end
+  endtask
+
+  task automatic send_result(win_result result, int epoch, int gap_pct);
+    foreach (result.beats[i]) begin
+      if (i > 0) while (win_knobs::chance(gap_pct)) @(posedge ctl.clk);
+      if (ctl.resets != epoch) break;
+      res.tdata <= result.beats[i];
+      res.tuser <= {16'd0, result.tag};
+      res.tlast <= i == result.beats.size() - 1;
+      res.tvalid <= 1;
+      do @(posedge ctl.clk); while (!(res.tvalid && res.tready && ctl.rst_n) && ctl.resets == epoch);
+      res.tvalid <= 0;
+      res.tlast <= 0;
+      if (ctl.resets != epoch) break;
+    end
+    sent_results++;
   endtask
 endclass

@@ -94,6 +94,12 @@ class win_scoreboard;
   int header_cycle = -100;
   int offsets_seen[3];
   int stop_phases[9];
+  int performed[bit [14:0]];
+  int stop_packets_seen;
+  int final_packets_seen;
+  int final_end = -1;
+  int res_window_end = -100;
+  int behind_seen[5][5];
   int final_short[4];
   bit cov_ref;
 
@@ -167,6 +173,7 @@ class win_scoreboard;
     irq_want = -1;
     irq_next = -1;
     res_owed = 0;
+    res_window_end = -100;
     bound_win = null;
   endfunction
 
@@ -313,7 +320,8 @@ class win_scoreboard;
       if (s.round_last) note($sformatf("round packet ends in cycle %0d, %s", cycle, model.round_ring ? "ring" : "dropped"));
     end
     if (s.res_v && s.res_r) begin
-      if (!model.res_open) begin
+      bit first = !model.res_open;
+      if (first) begin
         note($sformatf("result packet tag %h starts in cycle %0d: %h", s.res_user, cycle, s.res_data));
         if (model.cur != null && s.res_user == model.cur.tag) begin
           header_cycle = cycle;
@@ -322,6 +330,13 @@ class win_scoreboard;
       end
       model.res_beat(cycle, s.res_data, s.res_user, s.res_last);
       res_owed = model.beat_extra;
+      // a stale packet whose first beat follows the last beat of the window's result closely
+      if (first && !model.res_window && cycle - res_window_end - 1 inside {[0:4]}) begin
+        int status = s.res_data[11:8] > 3 ? 4 : s.res_data[11:8];
+        behind_seen[status][cycle - res_window_end - 1]++;
+        hit($sformatf("behind:%0d_%0d", status, cycle - res_window_end - 1));
+      end
+      if (s.res_last && model.res_window) res_window_end = cycle;
     end
     if (s.synd_v && synd_presented < 0) note($sformatf("syndrome beat %0d presented in cycle %0d, user %h", synd_index, cycle, s.synd_user));
     if ((s.dec_aw_v || s.dec_w_v) && !dec_open) begin
@@ -360,6 +375,11 @@ class win_scoreboard;
       if (s.commit_last) begin
         note($sformatf("commit packet ends in cycle %0d: %h %h", cycle, commit_beats[0], commit_beats[1]));
         commit_packets++;
+        if (commit_beats[0][17]) stop_packets_seen++;
+        else if (commit_beats[0][16]) begin
+          final_packets_seen++;
+          final_end = cycle;
+        end
         if (responder != null) responder.commit_seen(commit_beats);
         if (head != null) sample_commit(head, commit_beats, cycle);
         commit_beats.delete();
@@ -372,6 +392,7 @@ class win_scoreboard;
     if (write_done) begin
       bit [1:0] resp = next.b_resp;
       bit [14:0] offset = {aw_addr[14:2], 2'b00};
+      performed[offset] = cycle;
       if (offset == REG_STOP && model.state == ST_RUN) begin
         cov_stop_phase = model.phase;
         event_cg.sample();
@@ -518,7 +539,7 @@ class win_env;
     knobs = new();
     axil = new(axil_vif, ctl, knobs);
     source = new(round_vif, ctl, knobs);
-    commit_sink = new(commit_vif, knobs);
+    commit_sink = new(commit_vif, knobs, ctl);
     responder = new(dec_vif, synd_vif, res_vif, ctl, knobs);
     sb = new(ctl, axil_vif, dec_vif, round_vif, synd_vif, res_vif, commit_vif);
     sb.responder = responder;

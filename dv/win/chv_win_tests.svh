@@ -663,6 +663,193 @@ class win_tests;
     end
     run(make(1), 1);
   endtask
+
+  // a STOP performed in each cycle from four before to two after a change of state: the last beat of
+  // a final window's commit packet held by the sink (0), the same for the empty end of a
+  // reference-only stream (1), and the end of the start check (2). A stop takes effect only when
+  // the state is running both in the write's cycle and in the next
+  task automatic stop_at_final();
+    string names[3] = '{"final window", "empty end", "start check"};
+    int seen[3][7];
+    enable_irq();
+    for (int kind = 0; kind < 2; kind++)
+      for (int offset = -4; offset <= 2; offset++) stop_at_held_end(kind, offset, seen[kind]);
+    begin
+      win_stream s = make(1);
+      int lead;
+      if (!s.randomize() with { bad_pct == 0; m <= 64; n <= 64; w inside {[4:W_MAX]}; c inside {[1:w]};
+                                 rounds inside {[w + ref_mode:2 * w + ref_mode]}; w * (n + m) + m + pad >= 60;
+                                 w * (n + m) + m + pad <= VARS_MAX; })
+        win_log::error("stream randomize failed");
+      check_lead(s, lead);
+      for (int offset = -4; offset <= 2; offset++) stop_at_check_end(s, lead, offset, seen[2]);
+    end
+    for (int kind = 0; kind < 3; kind++)
+      for (int k = 0; k < 7; k++)
+        if (seen[kind][k] == 0) win_log::error($sformatf("%s: no STOP performed at offset %0d", names[kind], k - 4));
+  endtask
+
+  // the sink holds the final packet's last beat and takes it in cycle R; the STOP is aimed at R + offset
+  task automatic stop_at_held_end(int kind, int offset, ref int seen[7]);
+    win_stream s = make(1);
+    int stops = env.sb.stop_packets_seen;
+    int finals = env.sb.final_packets_seen;
+    int release_cycle;
+    int done;
+    bit stopped;
+    bit [1:0] resp;
+    if (kind == 0) begin
+      if (!s.randomize() with { bad_pct == 0; m <= 100; n <= 64; w inside {[2:W_MAX]}; c inside {[1:w]};
+                                 rounds inside {[1 + ref_mode:w + ref_mode]}; w * (n + m) + m + pad <= VARS_MAX; })
+        win_log::error("stream randomize failed");
+    end else if (!s.randomize() with { bad_pct == 0; m <= 100; n <= 64; rounds == 1; ref_mode == 1;
+                                        w * (n + m) + m + pad <= VARS_MAX; })
+      win_log::error("stream randomize failed");
+    env.configure(s);
+    env.start_stream();
+    env.knobs.commit_ready_pct = 100;
+    env.knobs.commit_step = 1;
+    env.queue_rounds(s, 0, s.rounds - 1, 0);
+    for (int guard = 0; guard < 100000 && !env.commit_sink.holding; guard++) @(posedge ctl.clk);
+    if (!env.commit_sink.holding) win_log::error("the final commit packet's last beat was never held");
+    release_cycle = ctl.cycle + 8;
+    env.knobs.commit_open_at = release_cycle;
+    // a write presented in cycle x is taken in x and performed in x + 1
+    while (ctl.cycle < release_cycle + offset - 2) @(posedge ctl.clk);
+    env.axil.write(REG_STOP, $urandom, resp, 0);
+    env.wait_end(100000);
+    env.knobs.commit_step = 0;
+    env.knobs.commit_open_at = -1;
+    env.knobs.commit_ready_pct = 80;
+    stopped = env.sb.stop_packets_seen != stops;
+    done = env.sb.performed[REG_STOP] - env.sb.final_end;
+    finish_stop_run(kind, offset, done, resp, stopped, done <= -1, env.sb.final_packets_seen - finals, seen);
+    streams++;
+  endtask
+
+  // cycles from the START's performing to the first running cycle, from a stream whose first round
+  // waits through the check
+  task automatic check_lead(win_stream s, output int lead);
+    int offered, taken;
+    env.configure(s);
+    watch_first_round(offered, taken);
+    lead = taken - env.sb.performed[REG_START];
+    win_log::info($sformatf("start check: first round offered in cycle %0d, taken in %0d, START performed in %0d",
+                            offered, taken, env.sb.performed[REG_START]));
+    env.wait_end();
+    env.check_registers();
+    streams++;
+  endtask
+
+  // START, rounds queued at once, and the cycles of the first round's first beat offered and taken
+  task automatic watch_first_round(output int offered, output int taken, input int stop_lead = -1000);
+    virtual win_stream_if rounds = env.source.vif;
+    int target = -1;
+    bit issued;
+    offered = -1;
+    taken = -1;
+    env.write_reg(REG_START, $urandom, 0);
+    env.responder.new_stream(env.stream);
+    env.queue_rounds(env.stream, 0, env.stream.rounds - 1, 0);
+    // the START's performing is known to the scoreboard from the cycle after its response
+    for (int guard = 0; guard < 10000 && (taken < 0 || target >= 0 && !issued); guard++) begin
+      @(posedge ctl.clk);
+      if (rounds.tvalid && offered < 0) offered = ctl.cycle;
+      if (rounds.tvalid && rounds.tready) taken = ctl.cycle;
+      if (stop_lead > -1000 && target < 0) begin
+        target = env.sb.performed[REG_START] + stop_lead;
+        if (ctl.cycle > target - 2) win_log::error($sformatf("STOP aimed at cycle %0d, too close to the START", target));
+      end
+      if (target >= 0 && ctl.cycle == target - 2) begin
+        issued = 1;
+        fork
+          env.axil.write(REG_STOP, $urandom, stop_resp, 0);
+        join_none
+      end
+    end
+    if (taken < 0) win_log::error("no round taken after the start");
+    else if (offered >= taken) win_log::error($sformatf("first round offered in cycle %0d, not before the end of the check", offered));
+  endtask
+
+  bit [1:0] stop_resp;
+
+  // the STOP aimed at the first running cycle S + offset
+  task automatic stop_at_check_end(win_stream s, int lead, int offset, ref int seen[7]);
+    int offered, taken, done;
+    int stops = env.sb.stop_packets_seen;
+    int finals = env.sb.final_packets_seen;
+    stop_resp = 2'b11;
+    env.configure(s);
+    watch_first_round(offered, taken, lead + offset);
+    env.wait_end(200000);
+    done = env.sb.performed[REG_STOP] - taken;
+    finish_stop_run(2, offset, done, stop_resp, env.sb.stop_packets_seen != stops, done >= 0,
+                    env.sb.final_packets_seen - finals, seen);
+    streams++;
+  endtask
+
+  // the rule at the ports, beside the model's packets and registers
+  task automatic finish_stop_run(int kind, int offset, int done, bit [1:0] resp, bit stopped, bit want_stop,
+                                 int finals, ref int seen[7]);
+    string names[3] = '{"final window", "empty end", "start check"};
+    bit [31:0] status;
+    bit [N_FRAME_MAX-1:0] frame;
+    env.check_registers();
+    env.read_reg(REG_STATUS, status);
+    env.read_frame(frame);
+    win_log::info($sformatf("%s: STOP performed at offset %0d, %s", names[kind], done,
+                            stopped ? "stop packet" : "no effect"));
+    if (done != offset) win_log::error($sformatf("%s: STOP performed at offset %0d, aimed at %0d", names[kind], done, offset));
+    else seen[offset + 4]++;
+    if (resp != 2'b00) win_log::error($sformatf("%s: STOP at offset %0d got response %0d", names[kind], done, resp));
+    if (stopped != want_stop)
+      win_log::error($sformatf("%s: STOP at offset %0d %s", names[kind], done,
+                               want_stop ? "had no effect, expected a stop packet" : "was followed by a stop packet"));
+    if (status[1:0] != ST_IDLE) win_log::error($sformatf("%s: state %0d after the stream", names[kind], status[1:0]));
+    if (finals != (kind < 2 || !want_stop))
+      win_log::error($sformatf("%s: %0d final packets without the stop flag, expected %0d", names[kind], finals,
+                               kind < 2 || !want_stop));
+  endtask
+
+  // a two-beat packet with another tag right behind each window's result, 0 to 4 cycles after its
+  // last beat, with every status behind every kind of result
+  task automatic stale_behind_result();
+    win_mode own[$] = '{MODE_TRUE, MODE_INVALID, MODE_ABORTED, MODE_REJECTED_LATE, MODE_NO_CORR, MODE_BAD_STATUS};
+    bit [N_FRAME_MAX-1:0] frame;
+    enable_irq();
+    for (int status = 0; status < 5; status++)
+      for (int pass = 0; pass < 4; pass++) begin
+        win_stream s = make(1);
+        bit missing = 0;
+        for (int gap = 0; gap < 5; gap++) if (env.sb.behind_seen[status][gap] == 0) missing = 1;
+        if (!missing) break;
+        if (!s.randomize() with { bad_pct == 0; m <= 64; n <= 64; w inside {[1:3]}; c == 1; ref_mode == 0;
+                                   rounds == 30 + w; data_pm inside {[0:20]}; w * (n + m) + m + pad <= VARS_MAX; })
+          win_log::error("stream randomize failed");
+        env.responder.modes.delete();
+        for (int gap = 0; gap < 5; gap++)
+          foreach (own[k]) begin
+            win_behind spec = new();
+            spec.gap = gap;
+            spec.status = status < 4 ? status : win_knobs::pick(4, 15);
+            spec.follows = $urandom % 2;
+            env.responder.modes.push_back(own[k]);
+            env.responder.behind.push_back(spec);
+          end
+        run(s, 0);
+        env.read_frame(frame);
+        env.responder.behind.delete();
+      end
+    for (int status = 0; status < 5; status++) begin
+      string line = $sformatf("stale status %s behind a result, gaps 0 to 4:", status < 4 ? $sformatf("%0d", status) : "4-15");
+      for (int gap = 0; gap < 5; gap++) begin
+        line = {line, $sformatf(" %0d", env.sb.behind_seen[status][gap])};
+        if (env.sb.behind_seen[status][gap] == 0)
+          win_log::error($sformatf("no stale packet of status %0d %0d cycles behind a result", status, gap));
+      end
+      win_log::info(line);
+    end
+  endtask
 endclass
 
 // the model alone against packets worked out by hand from the specification

@@ -165,6 +165,8 @@ module tb_win_top;
       "registers": tests.registers();
       "early_result": tests.early_result();
       "stop_final": tests.stop_final();
+      "stop_at_final": tests.stop_at_final();
+      "stale_behind_result": tests.stale_behind_result();
       default: win_log::error($sformatf("unknown test %s", name));
     endcase
     finish_test(name);
