@@ -50,11 +50,12 @@ active-low reset, ``rst_n``. There is a single clock domain, so a reset always
 resets the whole block. Cycles after a reset are numbered from cycle 0, the
 first cycle in which ``rst_n`` is high.
 
-While ``rst_n`` is low and in cycle 0, every ready and valid output is low
-(``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``,
-``s_axil_bvalid``, ``s_axil_rvalid``, the same on ``s_axi``,
-``s_axis_tready``, ``m_axis_tvalid``) and ``irq`` is low. No port accepts a
-transfer in these cycles. From cycle 1 every port may accept a transfer.
+From the first rising edge of ``clk`` at which ``rst_n`` is low through cycle
+0, every ready and valid output (``s_axil_awready``, ``s_axil_wready``,
+``s_axil_arready``, ``s_axil_bvalid``, ``s_axil_rvalid``, the same on
+``s_axi``, ``s_axis_tready``, ``m_axis_tvalid``) and ``irq`` are low. A
+transfer in the cycle in which ``rst_n`` falls is abandoned with the rest of
+the state. From cycle 1 every port may accept a transfer.
 
 Reset ends every job without a result and drops both job buffers with any
 packet partly received. A packet partly sent on ``m_axis`` is cut and its
@@ -305,8 +306,10 @@ the final pointer test, or zero for a dimension fault. A commit with no fault
 ends as committed. A column of weight 0 is legal. Pointer ``p_0`` may be
 above zero, and edges below it are never read.
 
-The state leaves check pass running within ``3*N + ceil(E/4) + 16`` cycles of
-the request's perform cycle, or within 4 cycles for a dimension fault.
+For a request performed in cycle P, the state reads check pass running from
+cycle P + 1. After a dimension fault it reads failed from cycle P + 2.
+Otherwise it reads check pass running at least through cycle P + 10 and leaves
+that state within ``3*N + ceil(E/4) + 16`` cycles of cycle P.
 
 Jobs
 ----
@@ -631,7 +634,9 @@ same bit in one cycle
 counter clear and a count in one cycle              the counter reads zero after
                                                     the clear
 register read and write both waiting                the read first
-reset with any request, transfer or job             reset wins, no transfer
-                                                    completes, every job ends
-                                                    without a result
+reset with any request, transfer or job             reset wins, a transfer in
+                                                    the cycle in which ``rst_n``
+                                                    falls is abandoned, and
+                                                    every job ends without a
+                                                    result
 ==================================================  ============================
