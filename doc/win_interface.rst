@@ -44,24 +44,31 @@ The block has one clock, ``clk``, specified at 64 MHz, and one synchronous
 active-low reset, ``rst_n``. The manager and the decoder it drives must share
 this reset.
 
-While ``rst_n`` is low and in the first cycle after it rises, every ready and
-valid output is low. From the second cycle after reset every port may accept
-a transfer.
+From the first rising edge of ``clk`` at which ``rst_n`` is low until the end
+of the first cycle after it rises, every ready and valid output and ``irq``
+are low. A transfer in the cycle in which ``rst_n`` falls is abandoned with
+the rest of the state. From the second cycle after reset every port may
+accept a transfer.
 
 Reset ends any stream, clears every register, the frame, the reference, the
 ring state, the window counter and every counter among them, and abandons
 any packet in progress on every port. The map memory keeps its contents, but
 a start is refused until the map has been written again (``MAP_NOT_LOADED``).
 
-A reset of the manager alone, with the decoder running on, can leave a
-syndrome packet cut short at the decoder, whose tail the decoder then takes
-from the manager's next packet, and can leave a result of a job from before
-the reset on ``s_axis_res``. Because the window counter restarts at zero, such
-a result can carry the tag of a window after the reset and be taken as its
-result. A reset of the decoder alone discards the outstanding job, so the
-window ends by the result timeout. Neither case corrupts the manager's own
-state, but the frame can take a wrong correction in the first case, so the
-pair must be reset together.
+A reset of one block alone leaves the pair out of step. A reset of the
+manager alone, with the decoder running on, can leave a syndrome packet cut
+short at the decoder, whose tail the decoder then takes from the manager's
+next packet, and can leave a result of a job from before the reset on
+``s_axis_res``. Because the window counter restarts at zero, such a result can
+carry the tag of a window after the reset and be taken as its result, so the
+frame can take a wrong correction. A reset of either block alone while a
+write on ``m_axil`` is in progress, from its first transfer to its response,
+can lose that write's response, and the manager then waits in the submit or
+abort step until it is reset itself. It can also leave a response, or the
+address or data of the write, over at the decoder, and the manager's next
+write then completes on the old response or is performed with the old address
+or data. At any other time a reset of the decoder alone discards the
+outstanding job, and the window ends by the result timeout.
 
 Ports
 -----
@@ -163,7 +170,8 @@ Offset  Name                Type  Fields
 0x02C   ``START``           WO    any write requests a start
 0x030   ``STOP``            WO    any write requests a stop
 0x034   ``STATUS``          RO    [1:0] state, [2] job outstanding, [3] last
-                                  round received, [4] syndrome packet in
+                                  round received (cleared by reset and by an
+                                  accepted start), [4] syndrome packet in
                                   progress, [14:8] slots in use, [23:16] tag of
                                   the next window
 0x038   ``START_ERROR``     RO    [7:0] code of the last start request,
