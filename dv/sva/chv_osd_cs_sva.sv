@@ -37,12 +37,13 @@ module chv_osd_cs_sva (
   int unsigned cost_value;
   int unsigned best_value;
 
+  // an abort in the cycle of elim_done starts no search
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || core_abort) begin
       running <= 1'b0;
     end else if (elim_done) begin
       running <= (elim_outcome == `CHV_OSD_ELIM_CONSISTENT);
-    end else if (cs_done || core_abort) begin
+    end else if (cs_done) begin
       running <= 1'b0;
     end
   end
