@@ -95,11 +95,15 @@ module chv_win_scatter_sva (
           result <= match;
           first_tag <= s_axis_res_tuser;
           beat <= 32'd1;
-          follows <= s_axis_res_tdata[`CHV_WIN_RES_CORR_BIT];
-          status <= s_axis_res_tdata[`CHV_WIN_RES_STATUS_LSB+:4];
-          bad_format <= s_axis_res_tlast ||
-              (s_axis_res_tdata[`CHV_WIN_RES_STATUS_LSB+:4] > `CHV_WIN_DEC_REJECTED);
           in_packet <= !s_axis_res_tlast;
+
+          // a stale packet can arrive before the outcome is out, so only a result loads these
+          if (match) begin
+            follows <= s_axis_res_tdata[`CHV_WIN_RES_CORR_BIT];
+            status <= s_axis_res_tdata[`CHV_WIN_RES_STATUS_LSB+:4];
+            bad_format <= s_axis_res_tlast ||
+                (s_axis_res_tdata[`CHV_WIN_RES_STATUS_LSB+:4] > `CHV_WIN_DEC_REJECTED);
+          end
           if (match && s_axis_res_tlast) begin
             outcome_owed  <= 1'b1;
             outcome_cause <= `CHV_WIN_CAUSE_RESULT_FORMAT;
