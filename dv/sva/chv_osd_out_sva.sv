@@ -197,7 +197,9 @@ module chv_osd_out_sva (
       rejected    <= 1'b0;
     end else begin
       ptr_arrival <= out_ptr_rd_en;
-      if (cs_done) begin
+
+      // an abort in the cycle of cs_done loads the aborted header, so no final check starts
+      if (cs_done && !core_abort) begin
         final_run    <= 1'b1;
         final_cycles <= 0;
         final_budget <= C_MAX + 16;
