@@ -159,6 +159,12 @@ Test                 Contents
                      the result is sent under backpressure, on a rejected job
                      and with a second job buffered, with ``STATUS`` bit 8
                      read after each
+``abort_elim_end``   one job that reaches OSD-CS (C = C_u = 64, rank 46,
+                     L = 8), sent once for every abort cycle from the sum of
+                     its elimination, candidates, final check and result
+                     terms before its unaborted header through two cycles
+                     after it, so that one abort meets the end of the
+                     elimination, with ``STATUS`` bit 8 read after each
 ``reset_start``      jobs in the first cycles after reset on checks spread
                      over the whole check-to-row map, without reloading the
                      table, and ``STATUS`` bit 4 during the map clear

@@ -746,6 +746,127 @@ class osd_tests;
     env.check_counters();
   endtask
 
+  // 96 columns of weight 3 or 4 on 46 checks, so 64 used columns leave free columns
+  function osd_table elim_end_table();
+    osd_table t = new();
+    int e = 1;
+    bit used[] = new[46];
+    t.chk[0] = $urandom;
+    for (int j = 0; j < 96; j++) begin
+      int w = osd_knobs::pick(3, 4);
+      t.ptr[j] = e;
+      foreach (used[c]) used[c] = 0;
+      for (int k = 0; k < w; k++) begin
+        int c;
+        do c = osd_knobs::pick(0, 45); while (used[c]);
+        used[c] = 1;
+        t.chk[e++] = c;
+      end
+    end
+    t.ptr[96] = e;
+    for (int k = 97; k < 100; k++) t.ptr[k] = $urandom;
+    for (int k = e; k < 4 * ((e + 3) / 4); k++) t.chk[k] = $urandom;
+    t.n = 96;
+    t.m = 46;
+    t.e = e;
+    return t;
+  endfunction
+
+  // columns 0 to 63 below reliability 61 form the list, a few of them in error and some decided wrong
+  function void elim_end_job(osd_table t, output bit [63:0] beats[$]);
+    bit error[] = new[t.n];
+    bit syndrome[] = new[t.m];
+    int values[] = new[t.n];
+    repeat (osd_knobs::pick(3, 8)) error[osd_knobs::pick(0, 63)] = 1;
+    for (int j = 0; j < t.n; j++)
+      if (error[j]) for (int k = t.ptr[j]; k < t.ptr[j+1]; k++) syndrome[t.chk[k]] ^= 1'b1;
+    for (int j = 0; j < t.n; j++) begin
+      int rel = j < 64 ? osd_knobs::pick(1, 60) : osd_knobs::pick(100, 127);
+      bit negative = error[j] ^ (j < 64 && osd_knobs::pick(0, 4) == 0);
+      values[j] = negative ? -rel : rel;
+    end
+    pack(t, syndrome, values, beats);
+  endfunction
+
+  // an abort in every cycle around the end of the elimination of one OSD-CS job
+  task automatic abort_elim_end();
+    osd_table t;
+    osd_result want;
+    bit [63:0] beats[$];
+    bit found = 0;
+    int latency, duration, first, last, tail, missed, took, late;
+    env.knobs.axil_delay = 0;
+    env.knobs.gap_pct = 0;
+    env.knobs.ready_pct = 100;
+
+    // C = C_u = 64, rank 46, L = 8, 37 candidates, chosen by the model
+    for (int attempt = 0; attempt < 200 && !found; attempt++) begin
+      osd_job job = new();
+      t = elim_end_table();
+      job.table_state = t.copy();
+      job.table_state.state = TABLE_COMMITTED;
+      job.settings = new();
+      job.settings.threshold = 127;
+      job.settings.column_limit = 64;
+      job.settings.lambda = 8;
+      for (int shot = 0; shot < 20 && !found; shot++) begin
+        elim_end_job(t, job.beats);
+        want = env.sb.model.run(job);
+        found = want.status == ST_SUCCESS && want.list_length == 64 && want.columns_used == 64 &&
+                want.rank == 46 && want.order == 8 && want.candidates == 37;
+        if (found) beats = job.beats;
+      end
+    end
+    if (!found) begin
+      osd_log::error("no OSD-CS job with C = C_u = 64, rank 46 and L = 8 found");
+      return;
+    end
+    env.load_and_commit(t);
+    env.set_settings(127, 64, 8);
+
+    // header cycle of the job without an abort
+    for (int run = 0; run < 2; run++) begin
+      env.send(env.make_job(beats));
+      env.drain();
+      if (run > 0 && env.sb.last_header - env.sb.last_take != duration)
+        osd_log::info($sformatf("header %0d cycles after the take on the second run, %0d on the first",
+                                env.sb.last_header - env.sb.last_take, duration));
+      duration = env.sb.last_header - env.sb.last_take;
+    end
+    write_latency(latency);
+    env.sb.natural_duration = duration;
+
+    // the elimination ends before the candidates, the final check and the result, so the window starts their
+    // terms before the header, and the elimination term earlier still as a margin
+    tail = 2 * want.columns_used + 6 + C_MAX + want.candidates + 16 + C_MAX + 16 + (t.n + 63) / 64 + 6;
+    for (int j = 0; j < t.n; j++)
+      if (want.correction[j/64][j%64] != want.hard[j/64][j%64]) tail += t.words(j) + 2;
+    first = duration - tail > latency + 2 ? duration - tail : latency + 2;
+    last = duration + 2;
+    osd_log::info($sformatf("job %s, header %0d cycles after the take, aborts at %0d to %0d, write latency %0d",
+                            want.show(), duration, first, last, latency));
+
+    for (int offset = first; offset <= last; offset++) begin
+      int take;
+      int took_before = env.sb.aborts_took;
+      env.send(env.make_job(beats));
+      while (env.sb.expected.size() == 0) @(posedge ctl.clk);
+      take = env.sb.take_of(env.sb.expected[0]);
+      abort_at(take + offset, latency);
+      if (env.sb.last_perform != take + offset && missed++ < 5)
+        osd_log::error($sformatf("abort performed %0d cycles after the take, aimed at %0d", env.sb.last_perform - take,
+                                 offset));
+      env.drain();
+      if (env.sb.aborts_took != took_before) took++;
+      else late++;
+      check_abort_status(env.sb.aborts_took != took_before);
+    end
+
+    osd_log::info($sformatf("%0d aborts took effect, %0d came at or after the header", took, late));
+    if (took == 0 || late == 0) osd_log::error("the aborts did not fall on both sides of the header");
+    env.check_counters();
+  endtask
+
   // jobs from the first cycles after reset, on checks spread over the whole map
   task automatic reset_start();
     osd_table t = osd_gen::random_table(40, M_MAX - 3, 12, 2);

@@ -177,6 +177,7 @@ module tb_osd_top;
       "bound_worst": tests.bound_worst();
       "after_fail": tests.after_fail();
       "abort": tests.abort();
+      "abort_elim_end": tests.abort_elim_end();
       "reset_start": tests.reset_start();
       "reset_traffic": tests.reset_traffic();
       "traffic": tests.traffic();
