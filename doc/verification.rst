@@ -623,6 +623,25 @@ Test                       Checks                                               
                            rejected job 256 to 256 + 64 cycles per unit after
                            its submit, the next waiting job rejected one
                            period later, no rejection when the value is 0
+``synd_timeout_held``      ``SYND_TIMEOUT`` of 1. A job that runs all 60 of     S1
+                           its sweeps and one of at most 3 sweeps hold both
+                           syndrome buffers while the packets of two more jobs
+                           wait at the boundary for thousands of cycles. Both
+                           are decoded as modelled, and ``CNT_STRAY`` stays
+                           zero. For a lone job and T of 1 and 2,
+                           ``s_axis_tready`` is high from the cycle in which
+                           ``s_axil_bvalid`` of the submit rises through the
+                           256 * T-th counted cycle and low after it. The
+                           header follows within 32 cycles, a loose limit
+                           because no latency from a rejection to its header
+                           is specified. A first beat of the job or of a
+                           younger job taken in that cycle wins (decoded, or
+                           the job rejected with ``SYND_MISSING``), and one
+                           taken in the next cycle is a stray or pairs with
+                           the younger job. A job held back behind both
+                           buffers whose packet never comes is rejected after
+                           exactly 512 counted cycles (T of 2), none of them
+                           before the blocking job could end
 ``synd_bitcount``          bit counts of 0, M - 1, M + 1, 64, 128, 134,         S2
                            65535 and M + 32768 on a packet of the right length
 ``packet_early``           a packet offered before its job is submitted is      S4

@@ -344,6 +344,337 @@ class chv_directed_ports extends chv_directed_search;
     end
   endtask
 
+  // syndrome time-out against packets that the block holds back
+  chv_code held_code;
+  int held_prior[];
+  int unsigned ready_cycles[$];
+  int unsigned response_cycles[$];
+
+  // At a packet boundary with a waiting job, s_axis_tready is high exactly in the cycles that count
+  // toward the oldest waiting job's limit, so the recorded cycles give the count at the port.
+  task automatic record_ready();
+    bit bvalid_before = 0;
+    forever begin
+      @(posedge env.ctl.clk);
+      if (env.ctl.rst_n && env.source.vif.tready) ready_cycles.push_back(env.ctl.cycle);
+      if (env.axil.vif.bvalid && !bvalid_before) response_cycles.push_back(env.ctl.cycle);
+      bvalid_before = env.axil.vif.bvalid;
+    end
+  endtask
+
+  // a write is performed in the cycle before its s_axil_bvalid rises
+  task automatic perform_cycle(int unsigned accepted, output int unsigned cycle);
+    cycle = 0;
+    @(posedge env.ctl.clk);
+    foreach (response_cycles[i]) begin
+      if (response_cycles[i] > accepted) begin
+        cycle = response_cycles[i] - 1;
+        break;
+      end
+    end
+    if (cycle == 0) chv_log::error($sformatf("no write response after the write accepted in cycle %0d", accepted));
+  endtask
+
+  function automatic void ready_span(int unsigned from, int unsigned to, output int count,
+                                     output int unsigned first, output int unsigned last);
+    count = 0;
+    first = 0;
+    last = 0;
+    foreach (ready_cycles[i]) begin
+      if (ready_cycles[i] < from || ready_cycles[i] > to) continue;
+      if (count == 0) first = ready_cycles[i];
+      last = ready_cycles[i];
+      count++;
+    end
+  endfunction
+
+  task automatic header_of(bit [7:0] tag, output int unsigned cycle);
+    int waited = 0;
+    do begin
+      @(posedge env.ctl.clk);
+      waited++;
+    end while (!(env.rvif.tvalid && env.rvif.tready && env.rvif.tuser == tag) && waited < 100000);
+    cycle = env.ctl.cycle;
+    if (waited >= 100000) chv_log::error($sformatf("no result header of tag %0d", tag));
+  endtask
+
+  // a packet presented from the given cycle on, beat after beat, with taken zero when its first beat
+  // was not taken
+  task automatic offer_at(chv_packet packet, int unsigned cycle, output int unsigned taken);
+    virtual chv_synd_if vif = env.source.vif;
+    taken = 0;
+    do @(posedge vif.clk); while (env.ctl.cycle + 1 < cycle);
+    if (env.ctl.cycle + 1 != cycle)
+      chv_log::error($sformatf("a beat meant for cycle %0d was presented in cycle %0d", cycle, env.ctl.cycle + 1));
+    for (int b = 0; b <= packet.last_beat; b++) begin
+      int waited = 0;
+      vif.tdata <= packet.words[b];
+      vif.tuser <= {b == packet.last_beat ? packet.bitcount[15:0] : 16'd0, packet.tag};
+      vif.tlast <= b == packet.last_beat;
+      vif.tvalid <= 1;
+      do begin
+        @(posedge vif.clk);
+        waited++;
+      end while (!vif.tready && waited < 1000);
+      if (!vif.tready) return;
+      if (b == 0) begin
+        taken = env.ctl.cycle;
+        packet.started = 1;
+        packet.first_cycle = env.ctl.cycle;
+      end
+    end
+    vif.tvalid <= 0;
+    vif.tlast <= 0;
+    packet.last_cycle = env.ctl.cycle;
+    packet.last_stalls = env.ctl.stalls;
+    packet.finished = 1;
+
+    // The drop of valid must settle before the syndrome source drives the port, because two
+    // assignments in one time step land in an order that differs between simulators.
+    @(posedge vif.clk);
+  endtask
+
+  // a reset clears a beat that no job takes, because its valid must not drop
+  task automatic held_recover();
+    pulse_reset(4);
+    setup(held_code, held_prior);
+  endtask
+
+  // plain BP runs all 60 sweeps without satisfying the syndrome
+  function automatic chv_job long_job(bit [7:0] tag, output bit s[]);
+    chv_job job = plain_job(tag);
+    int prior[];
+    job.max_iter = 60;
+    env.priors_of(job.prior_buffer, env.code.n, prior);
+    for (int attempt = 0; attempt < 200; attempt++) begin
+      chv_model model = new(env.code);
+      chv_result res;
+      bit e[];
+      make_syndrome(env.code, 20, 1, e, s);
+      res = model.decode(job, prior, s);
+      if (res.status == ST_INVALID && res.sweeps == 60) return job;
+    end
+    chv_log::error("no syndrome found that plain BP leaves unsatisfied for 60 sweeps");
+    return job;
+  endfunction
+
+  function automatic chv_job short_job(bit [7:0] tag);
+    chv_job job = plain_job(tag);
+    job.max_iter = 3;
+    return job;
+  endfunction
+
+  // A long job and a short one fill both buffers, and the packets of two more jobs are offered behind
+  // them at once.
+  task automatic held_packets(int units);
+    chv_expect jobs[4];
+    chv_packet packets[4];
+    chv_job job;
+    bit s[4][];
+    int held;
+    int waited = 0;
+
+    env.reg_write(`CHV_REG_SYND_TIMEOUT, units);
+    clear_counters();
+    job = long_job(8'h50, s[0]);
+    for (int i = 1; i < 4; i++) begin
+      bit e[];
+      make_syndrome(env.code, 5, 0, e, s[i]);
+    end
+    foreach (packets[i]) packets[i] = new(8'h50 + i, s[i], env.code.m);
+
+    env.submit(job, jobs[0]);
+    foreach (packets[i]) env.source.queue.push_back(packets[i]);
+    for (int i = 0; i < 4; i++) begin
+      if (i > 0) env.submit(short_job(8'h50 + i), jobs[i]);
+      jobs[i].synd = s[i];
+      jobs[i].packet = packets[i];
+      env.cov.packet(0, packets[i].words.size());
+    end
+    env.drain();
+
+    while (!(packets[2].finished && packets[3].finished) && waited < 4 * 256 * units) begin
+      @(posedge env.ctl.clk);
+      waited++;
+    end
+    if (packets[2].started) begin
+      held = int'(packets[2].first_cycle - packets[1].last_cycle) - 1;
+      chv_log::info($sformatf("held packets: third packet held %0d cycles, fourth %0d", held,
+                              packets[3].started ? int'(packets[3].first_cycle - packets[2].last_cycle) - 1 : -1));
+      if (held <= 256 * units)
+        chv_log::error($sformatf("the third packet was held only %0d cycles, the case needs more than %0d", held,
+                                 256 * units));
+    end
+    if (!packets[2].finished || !packets[3].finished) begin
+      chv_log::error("a packet held back behind two busy buffers was still not taken after every result");
+      held_recover();
+      return;
+    end
+    env.expect_reg(`CHV_REG_CNT_STRAY, 32'hffffffff, 0, "stray packets after packets held back");
+  endtask
+
+  // Kinds: 0 no packet, 1 the job's first beat in its last counted cycle, 2 a younger job's first beat
+  // in that cycle, 3 the younger job's first beat one cycle later, 4 the job's own first beat one cycle
+  // later with the younger job waiting.
+  task automatic timeout_probe(int units, int kind, bit [7:0] tag);
+    chv_expect held;
+    chv_expect younger;
+    chv_packet packet;
+    bit s_held[];
+    bit s_younger[];
+    bit e[];
+    bit [31:0] stray_before;
+    int unsigned performed;
+    int unsigned expiry;
+    int unsigned taken;
+    bit own = kind == 1 || kind == 4;
+    int late = kind == 3 || kind == 4;
+    string what = $sformatf("SYND_TIMEOUT %0d, case %0d", units, kind);
+
+    env.reg_write(`CHV_REG_SYND_TIMEOUT, units);
+    env.reg_read(`CHV_REG_CNT_STRAY, stray_before);
+    make_syndrome(env.code, 5, 0, e, s_held);
+    make_syndrome(env.code, 5, 0, e, s_younger);
+
+    env.submit(short_job(tag), held);
+    held.synd = s_held;
+    if (kind >= 2) begin
+      env.submit(short_job(tag + 1), younger);
+      younger.synd = s_younger;
+    end
+    perform_cycle(held.submit_cycle, performed);
+    expiry = performed + 256 * units;
+    if (kind != 1) begin
+      held.fixed = chv_model::rejected(tag, kind == 2 ? ERR_SYND_MISSING : ERR_SYND_TIMEOUT);
+      held.check_bound = 0;
+    end
+
+    if (kind == 0) begin
+      int count;
+      int unsigned first;
+      int unsigned last;
+      int unsigned header;
+      header_of(tag, header);
+      env.drain();
+      ready_span(held.submit_cycle - 2, header, count, first, last);
+      if (count != 256 * units || first != performed + 1 || last != expiry)
+        chv_log::error($sformatf("%s: TREADY high in %0d cycles from %0d to %0d, expected %0d from %0d to %0d",
+                                 what, count, first, last, 256 * units, performed + 1, expiry));
+      if (header < expiry || header > expiry + 32)
+        chv_log::error($sformatf("%s: rejection header in cycle %0d, rejection due in cycle %0d", what, header,
+                                 expiry));
+      chv_log::info($sformatf("%s: rejection header %0d cycles after the last counted cycle", what,
+                              int'(header - expiry)));
+    end else begin
+      if (own) packet = new(tag, s_held, env.code.m);
+      else packet = new(tag + 1, s_younger, env.code.m);
+      offer_at(packet, expiry + late, taken);
+      if (taken != expiry + late)
+        chv_log::error($sformatf("%s: first beat presented in cycle %0d taken in cycle %0d", what, expiry + late,
+                                 taken));
+      if (!packet.finished) begin
+        chv_log::error($sformatf("%s: packet not taken", what));
+        held_recover();
+        return;
+      end
+      if (kind == 4) begin
+        env.cov.packet(1, packet.words.size());
+        env.send_syndrome(younger, s_younger);
+      end else begin
+        if (own) held.packet = packet;
+        else younger.packet = packet;
+        env.cov.packet(kind == 2 ? 2 : 0, packet.words.size());
+      end
+      env.drain();
+    end
+    env.expect_reg(`CHV_REG_CNT_STRAY, 32'hffffffff, stray_before + (kind == 4), what);
+  endtask
+
+  // A job is held back while both buffers are in use and its packet never comes. Its limit counts only
+  // from the end of the blocking job's decoding.
+  task automatic held_then_withheld(int units);
+    chv_expect first;
+    chv_expect second;
+    chv_expect third;
+    bit s_first[];
+    bit s_second[];
+    bit e[];
+    int unsigned first_header;
+    int unsigned third_header;
+    int unsigned third_performed;
+    int unsigned least_free;
+    int unsigned counted_first;
+    int unsigned counted_last;
+    int count;
+    string what = $sformatf("held then withheld, SYND_TIMEOUT %0d", units);
+
+    env.reg_write(`CHV_REG_SYND_TIMEOUT, units);
+    env.submit(long_job(8'h90, s_first), first);
+    env.send_syndrome(first, s_first);
+    make_syndrome(env.code, 5, 0, e, s_second);
+    env.submit(short_job(8'h91), second);
+    env.send_syndrome(second, s_second);
+    env.submit(short_job(8'h92), third);
+    third.fixed = chv_model::rejected(8'h92, ERR_SYND_TIMEOUT);
+    third.check_bound = 0;
+    header_of(8'h90, first_header);
+    header_of(8'h92, third_header);
+    env.drain();
+
+    if (!second.packet.finished || second.packet.last_cycle >= third.submit_cycle) begin
+      chv_log::error($sformatf("%s: the second packet was not in before the third submit", what));
+      return;
+    end
+
+    // sixty sweeps take at least W cycles each
+    least_free = first.packet.last_cycle + 60 * env.code.w;
+    perform_cycle(third.submit_cycle, third_performed);
+    ready_span(third_performed + 1, third_header, count, counted_first, counted_last);
+    chv_log::info($sformatf("%s: %0d counted cycles from %0d to %0d, headers in %0d and %0d", what, count,
+                            counted_first, counted_last, first_header, third_header));
+    if (count != 256 * units || counted_last - counted_first + 1 != count)
+      chv_log::error($sformatf("%s: rejected after %0d counted cycles (from %0d to %0d), expected %0d in a row",
+                               what, count, counted_first, counted_last, 256 * units));
+    if (count > 0 && counted_first < least_free)
+      chv_log::error($sformatf("%s: a cycle counted in %0d, before the blocking job could end (%0d)", what,
+                               counted_first, least_free));
+
+    // the decoding has ended by the cycle of its header's first beat, so a buffer is free from the next cycle
+    if (count > 0 && counted_first > first_header + 1)
+      chv_log::error($sformatf("%s: first counted cycle %0d, the blocking job's header in %0d", what,
+                               counted_first, first_header));
+    if (count > 0 && (third_header < counted_last || third_header > counted_last + 32))
+      chv_log::error($sformatf("%s: rejection header in cycle %0d, last counted cycle %0d", what, third_header,
+                               counted_last));
+  endtask
+
+  task automatic synd_timeout_held();
+    chv_code_gen gen = small_gen();
+    chv_prior_gen pgen = new();
+    name = "synd_timeout_held";
+
+    // one check per row, so that sixty sweeps take thousands of cycles
+    gen.n = 96;
+    gen.m = 48;
+    gen.max_checks = 1;
+    gen.idle_pct = 0;
+    held_code = gen.build();
+    if (!pgen.randomize()) chv_log::error("prior randomize failed");
+    pgen.build(held_code.n, held_prior);
+    setup(held_code, held_prior);
+    if (env.code == null) return;
+    env.knobs.quiet();
+    chv_log::info($sformatf("held table: N %0d M %0d W %0d", env.code.n, env.code.m, env.code.w));
+    fork
+      record_ready();
+    join_none
+
+    held_packets(1);
+    for (int units = 1; units <= 2; units++)
+      for (int kind = 0; kind < 5; kind++) timeout_probe(units, kind, 8'h60 + 16 * (units - 1) + 2 * kind);
+    held_then_withheld(2);
+  endtask
+
   task automatic synd_bitcount();
     int counts[$];
     plain_setup(100, 70);

@@ -144,6 +144,7 @@ module tb_top;
       "abort_running": tests.abort_running();
       "synd_missing": tests.synd_missing();
       "synd_timeout": tests.synd_timeout();
+      "synd_timeout_held": tests.synd_timeout_held();
       "synd_bitcount": tests.synd_bitcount();
       "packet_early": tests.packet_early();
       "commit_rules": tests.commit_rules();
