@@ -425,14 +425,17 @@ A syndrome packet must have exactly ``ceil(M/64)`` beats with ``TLAST`` on the
 last and a bit count equal to M. A packet whose ``TLAST`` comes early, whose
 beat ``ceil(M/64)`` has no ``TLAST``, or whose bit count differs rejects its
 job with ``SYND_LENGTH`` (``0x03``). The rest of a long packet is drained to
-``TLAST``. The job is rejected at the beat where the fault is known, and
-its buffer is freed at ``TLAST``. Tail beats of a packet cut by a reset
+``TLAST``. The job is rejected at the beat where the fault is known. Tail beats of a packet cut by a reset
 arrive as a new packet and are paired or drained by their tag like any
 other.
 
-The block has two syndrome buffers. A job holds one from its packet's first
-beat until its decoding ends, so the next job's syndrome loads while the
-current job decodes.
+The block has two syndrome buffers, so the next job's syndrome loads while
+the current job decodes. A job holds a buffer from the cycle after its
+packet's first beat. A job whose packet ended with its whole syndrome frees
+the buffer in the cycle in which its result header is first valid on
+``m_axis``, even when it was aborted. A job rejected with ``SYND_LENGTH`` or
+aborted while its packet loads frees it in the cycle after the packet's
+``TLAST``.
 
 When ``SYND_TIMEOUT`` is nonzero, a job whose packet does not come is
 rejected with ``SYND_TIMEOUT`` (``0x05``). A job is waiting from the cycle
@@ -440,10 +443,12 @@ after its submit write is performed. A cycle counts toward its limit when the
 job is the oldest waiting job and at least one syndrome buffer is free in
 that cycle. At a packet boundary these are exactly the cycles in which
 ``s_axis_tready`` is high, so cycles in which the block holds a packet back
-never count. The job is rejected in its ``256 * SYND_TIMEOUT``-th counted
-cycle, unless a first beat that pairs with it or with a younger waiting job
-is taken in that cycle, which wins. From the next cycle on the job is no
-longer waiting.
+never count. Cycles count while ``SYND_TIMEOUT`` is zero too, and a write to
+it applies from the cycle after its perform cycle. The job is rejected in the
+first counted cycle in which ``SYND_TIMEOUT`` is nonzero and its counted
+cycles, that cycle included, number at least ``256 * SYND_TIMEOUT``, unless a
+first beat that pairs with it or with a younger waiting job is taken in that
+cycle, which wins. From the next cycle on the job is no longer waiting.
 
 Order of completion
 ~~~~~~~~~~~~~~~~~~~
@@ -844,6 +849,8 @@ abort of a queued job and its packet's first     the packet is taken and
 beat in the same cycle                           drained, not counted as stray
 syndrome timeout and the waiting job's first     the packet is taken, no
 beat in the same cycle                           timeout
+syndrome timeout and an abort of the same job    rejected with ``SYND_TIMEOUT``,
+in the same cycle                                not aborted
 an interrupt event and a write-one-to-clear of   the bit stays set
 the same bit in the same cycle
 submit into a full queue                         refused, no result

@@ -515,13 +515,14 @@ off.
 Stop
 ----
 
-A write to ``STOP`` requests a stop. The stop takes effect in the cycle in
-which the write response is first valid (cycle p), and only when the state is
-running both in the cycle in which the write is performed (the cycle before
-p) and in cycle p. Otherwise the write has no effect. A write performed in the
-cycle of the last beat of the final window's commit packet, or of the empty
-end packet, has no effect, because the state is idle from the next cycle.
-What happens depends on the window at cycle p:
+A write to ``STOP`` performed in the running state requests a stop, which
+takes effect in the cycle in which the write response is first valid (cycle
+p) unless the stream has ended by then. A write performed in the cycle of the
+last beat of the final window's commit packet, or of the empty end packet,
+therefore has no effect, because the state is idle in cycle p. A write
+performed in any other state has no effect either. A stop that takes effect
+shows the stopping state from cycle p. What happens depends on the window at
+cycle p:
 
 * No job outstanding and no submit write in progress (waiting for rounds,
   loading the reference, or between windows): the stream stops at once.

@@ -86,8 +86,8 @@ Signal              From, to             Meaning
 ``stop_req``        regs, seq            registered pulse in the cycle in
                                          which the STOP write's BVALID rises
                                          (cycle p), for a write performed while
-                                         ``seq_state`` is running, and acted on
-                                         only if seq still runs in cycle p
+                                         ``seq_state`` is running, dropped by
+                                         seq if its state is idle in cycle p
 ``seq_state``       seq, regs, intake,   ``STATE_IDLE``, ``STATE_RUN`` or
                     top                  ``STATE_STOP``; regs reports
                                          ``STATE_CHECK`` while ``checking``;
