@@ -4,6 +4,9 @@
 module chv_top_sva (
     input wire logic clk,
     input wire logic rst_n,
+`ifndef CHV_NETLIST
+    input wire logic commit_req,
+`endif
     input wire logic [11:0] s_axil_awaddr,
     input wire logic s_axil_awvalid,
     input wire logic s_axil_awready,
@@ -115,6 +118,15 @@ module chv_top_sva (
   wire [31:0] perform_data = lite_w ? s_axil_wdata : lite_data;
   wire [7:0] corr_beats = 8'((committed_n + 13'd63) >> 6);
 
+  // A commit refused while a job is active or a check pass runs leaves N as it was, and the ports
+  // do not show the refusal, so the unit's request marks an accepted commit. The netlist has no
+  // such net, and there every commit write is taken as accepted.
+`ifdef CHV_NETLIST
+  wire commit_taken = lite_perform && perform_addr[11:2] == 10'h006;
+`else
+  wire commit_taken = commit_req;
+`endif
+
   always @(posedge clk) begin
     if (!rst_n) begin
       lite_aw_count <= 0;
@@ -149,7 +161,6 @@ module chv_top_sva (
         lite_addr_held <= 0;
         lite_data_held <= 0;
         if (perform_addr[11:2] == 10'h004) code_n <= perform_data[12:0];
-        if (perform_addr[11:2] == 10'h006) committed_n <= code_n;
       end else begin
         if (lite_aw) begin
           lite_addr <= s_axil_awaddr;
@@ -160,6 +171,8 @@ module chv_top_sva (
           lite_data_held <= 1;
         end
       end
+
+      if (commit_taken) committed_n <= code_n;
 
       if (mem_aw) begin
         mem_aw_open <= 1;
