@@ -741,6 +741,8 @@ class win_tests;
     streams++;
   endtask
 
+  bit [1:0] stop_resp;
+
   // START, rounds queued at once, and the cycles of the first round's first beat offered and taken
   task automatic watch_first_round(output int offered, output int taken, input int stop_lead = -1000);
     virtual win_stream_if rounds = env.source.vif;
@@ -770,8 +772,6 @@ class win_tests;
     if (taken < 0) win_log::error("no round taken after the start");
     else if (offered >= taken) win_log::error($sformatf("first round offered in cycle %0d, not before the end of the check", offered));
   endtask
-
-  bit [1:0] stop_resp;
 
   // the STOP aimed at the first running cycle S + offset
   task automatic stop_at_check_end(win_stream s, int lead, int offset, ref int seen[7]);
