@@ -277,7 +277,10 @@ Port assertions
 
 ``chv_top_sva`` is bound to every instance of ``chv_top``. The assertions use
 only ``|->``, ``|=>``, ``$stable`` and ``disable iff``, and every failure is
-counted and reported by ``tb_top``.
+counted and reported by ``tb_top``. They read the ports and, on the RTL, the
+commit request of ``chv_regs_q``, because a refused ``CODE_COMMIT`` answers
+``OKAY`` and the correction length must follow only an accepted commit. On a
+netlist every ``CODE_COMMIT`` write counts as accepted.
 
 =====================  ========================================================
 Group                  Property
@@ -523,7 +526,7 @@ The same testbench runs on the synthesized and the routed netlist of the
 small build (``make gatesim`` and ``make gatesim-routed``). The file list
 ``dv/tb/tb_gate.f`` leaves out the unit checkers, because they bind inside
 units that a flat netlist no longer has, and keeps ``chv_top_sva``, which
-reads the ports only. Every register of the netlist starts at x. The
+reads the ports only there. Every register of the netlist starts at x. The
 assertion ``controls_known`` requires the valid and ready outputs of the four
 buses and ``irq`` to be known from the cycle after the first reset edge on.
 A copy of the netlist with one input of the gate that drives ``irq`` tied to
