@@ -645,6 +645,25 @@ Test                       Checks                                               
                            buffers whose packet never comes is rejected after
                            exactly 512 counted cycles (T of 2), none of them
                            before the blocking job could end
+``synd_timeout_change``    A lone job whose packet never comes, with            S1
+                           ``SYND_TIMEOUT`` written in an aimed perform cycle
+                           while it waits: 0 to 1 and 0 to 2 in counted cycle
+                           300, 3 to 2 in 600 and 300, 2 to 1 in 256, 1 to 2
+                           in 128, 255 and 256. The expected end is the rule
+                           run cycle by cycle, and ``s_axis_tready`` must be
+                           high from the cycle after the submit through that
+                           cycle and low after it, with the header within 32
+                           cycles. Under a limit of 1, an ``ABORT`` performed
+                           in counted cycle 256 leaves the job rejected with
+                           ``SYND_TIMEOUT`` and one in cycle 255 aborts it.
+                           With ``m_axis`` held for 3 cycles at every header,
+                           a waiting packet is taken in the cycle in which the
+                           header of a decoding job, and then of an aborted
+                           job with its whole syndrome, is first valid. With a
+                           decoding job in the other buffer, ``s_axis_tready``
+                           is high in the cycle after ``TLAST`` of a packet
+                           whose ``TLAST`` comes a beat early or late, or
+                           whose job was aborted between its beats
 ``synd_bitcount``          bit counts of 0, M - 1, M + 1, 64, 128, 134,         S2
                            65535 and M + 32768 on a packet of the right length
 ``packet_early``           a packet offered before its job is submitted is      S4

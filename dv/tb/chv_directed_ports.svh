@@ -440,11 +440,11 @@ class chv_directed_ports extends chv_directed_search;
     setup(held_code, held_prior);
   endtask
 
-  // plain BP runs all 60 sweeps without satisfying the syndrome
-  function automatic chv_job long_job(bit [7:0] tag, output bit s[]);
+  // plain BP runs all its sweeps without satisfying the syndrome
+  function automatic chv_job long_job(bit [7:0] tag, output bit s[], input int sweeps = 60);
     chv_job job = plain_job(tag);
     int prior[];
-    job.max_iter = 60;
+    job.max_iter = sweeps;
     env.priors_of(job.prior_buffer, env.code.n, prior);
     for (int attempt = 0; attempt < 200; attempt++) begin
       chv_model model = new(env.code);
@@ -452,9 +452,9 @@ class chv_directed_ports extends chv_directed_search;
       bit e[];
       make_syndrome(env.code, 20, 1, e, s);
       res = model.decode(job, prior, s);
-      if (res.status == ST_INVALID && res.sweeps == 60) return job;
+      if (res.status == ST_INVALID && res.sweeps == sweeps) return job;
     end
-    chv_log::error("no syndrome found that plain BP leaves unsatisfied for 60 sweeps");
+    chv_log::error($sformatf("no syndrome found that plain BP leaves unsatisfied for %0d sweeps", sweeps));
     return job;
   endfunction
 
@@ -673,6 +673,347 @@ class chv_directed_ports extends chv_directed_search;
     for (int units = 1; units <= 2; units++)
       for (int kind = 0; kind < 5; kind++) timeout_probe(units, kind, 8'h60 + 16 * (units - 1) + 2 * kind);
     held_then_withheld(2);
+  endtask
+
+  // syndrome time-out with the limit written while a job waits, and the cycles that free a buffer
+  int unsigned header_cycles[$];
+  int unsigned header_taken[$];
+  bit [7:0] header_tags[$];
+  int unsigned write_lead;
+  bit hold_headers;
+
+  // the first cycle in which each result header is valid, and the cycle in which it is taken
+  task automatic record_headers();
+    bit in_packet = 0;
+    forever begin
+      @(posedge env.ctl.clk);
+      if (!env.ctl.rst_n) begin
+        if (header_taken.size() < header_cycles.size()) header_taken.push_back(0);
+        in_packet = 0;
+        continue;
+      end
+      if (env.rvif.tvalid && !in_packet) begin
+        header_cycles.push_back(env.ctl.cycle);
+        header_tags.push_back(env.rvif.tuser);
+        in_packet = 1;
+      end
+      if (env.rvif.tvalid && env.rvif.tready && header_taken.size() < header_cycles.size())
+        header_taken.push_back(env.ctl.cycle);
+      if (env.rvif.tvalid && env.rvif.tready && env.rvif.tlast) in_packet = 0;
+    end
+  endtask
+
+  function automatic int unsigned header_valid(bit [7:0] tag, int unsigned after, output int unsigned taken);
+    taken = 0;
+    foreach (header_cycles[i]) begin
+      if (header_tags[i] != tag || header_cycles[i] <= after) continue;
+      if (i < header_taken.size()) taken = header_taken[i];
+      return header_cycles[i];
+    end
+    chv_log::error($sformatf("no result header of tag %0d after cycle %0d", tag, after));
+    return 0;
+  endfunction
+
+  // While hold_headers is set, m_axis_tready stays low for the first cycles of every result packet, so
+  // that a header is valid for some cycles before it is taken.
+  task automatic stall_headers(int cycles);
+    int held = 0;
+    bit flowing = 0;
+    forever begin
+      @(negedge env.ctl.clk);
+      if (!hold_headers) begin
+        env.knobs.sink_stall_pct = 0;
+        held = 0;
+        flowing = 0;
+      end else if (!flowing) begin
+        env.knobs.sink_stall_pct = 100;
+        if (env.rvif.tvalid) held++;
+        if (held >= cycles) begin
+          env.knobs.sink_stall_pct = 0;
+          flowing = 1;
+        end
+      end else if (env.rvif.tvalid && env.rvif.tready && env.rvif.tlast) begin
+        env.knobs.sink_stall_pct = 100;
+        held = 0;
+        flowing = 0;
+      end
+    end
+  endtask
+
+  task automatic write_performed(bit [11:0] addr, bit [31:0] data, output int unsigned performed);
+    bit [1:0] resp;
+    int unsigned accepted;
+    env.axil.write(addr, data, resp, accepted);
+    if (resp != 2'b00) chv_log::error($sformatf("register write %03h: response %0d", addr, resp));
+    perform_cycle(accepted, performed);
+  endtask
+
+  // cycles from the issue of an idle register write to its perform cycle
+  task automatic measure_lead();
+    int unsigned issued;
+    int unsigned performed;
+    @(posedge env.ctl.clk);
+    issued = env.ctl.cycle;
+    write_performed(`CHV_REG_SYND_TIMEOUT, 0, performed);
+    write_lead = performed - issued;
+    chv_log::info($sformatf("a register write is performed %0d cycles after its issue", write_lead));
+  endtask
+
+  task automatic write_at(bit [11:0] addr, bit [31:0] data, int unsigned target, output int unsigned performed);
+    if (env.ctl.cycle + write_lead >= target)
+      chv_log::error($sformatf("write to %03h for cycle %0d issued too late, in cycle %0d", addr, target,
+                               env.ctl.cycle));
+    do @(posedge env.ctl.clk); while (env.ctl.cycle + write_lead < target);
+    write_performed(addr, data, performed);
+    if (performed != target)
+      chv_log::error($sformatf("write to %03h aimed at cycle %0d performed in cycle %0d", addr, target, performed));
+  endtask
+
+  // The time-out rule of the specification, cycle by cycle, for a lone job submitted in cycle performed.
+  // The limit is old_limit until the write performed in cycle changed and new_limit from the next
+  // cycle on, or, with abort set, the job is aborted in cycle changed. A rejection in that cycle comes first.
+  function automatic void timeout_rule(int unsigned performed, int old_limit, int new_limit, int unsigned changed,
+                                       bit abort, output int unsigned ends, output bit rejected);
+    ends = 0;
+    rejected = 0;
+    for (int unsigned cycle = performed + 1; cycle <= performed + 256 * 8; cycle++) begin
+      int limit = !abort && cycle > changed ? new_limit : old_limit;
+      if (limit != 0 && cycle - performed >= 256 * limit) begin
+        ends = cycle;
+        rejected = 1;
+        return;
+      end
+      if (abort && cycle == changed) begin
+        ends = cycle;
+        return;
+      end
+    end
+  endfunction
+
+  // A lone job whose packet never comes, with SYND_TIMEOUT written from old_limit to new_limit, or the job
+  // aborted, in the cycle offset after its submit's perform cycle. TREADY must be high from the
+  // cycle after the submit through the cycle in which the rule ends the job, and low after it.
+  task automatic limit_case(int old_limit, int new_limit, int offset, bit abort, bit [7:0] tag);
+    chv_expect exp;
+    int unsigned performed;
+    int unsigned changed;
+    int unsigned ends;
+    int unsigned header;
+    int unsigned taken;
+    int unsigned first;
+    int unsigned last;
+    int count;
+    bit rejected;
+    string what = abort ? $sformatf("SYND_TIMEOUT %0d, abort in counted cycle %0d", old_limit, offset)
+                        : $sformatf("SYND_TIMEOUT %0d to %0d in counted cycle %0d", old_limit, new_limit, offset);
+
+    env.drain();
+    env.reg_write(`CHV_REG_SYND_TIMEOUT, old_limit);
+    env.submit(short_job(tag), exp);
+    exp.check_bound = 0;
+    perform_cycle(exp.submit_cycle, performed);
+
+    // the outcome must be known before the header can arrive
+    timeout_rule(performed, old_limit, new_limit, performed + offset, abort, ends, rejected);
+    exp.fixed = rejected ? chv_model::rejected(tag, ERR_SYND_TIMEOUT) : chv_model::aborted_early(tag);
+    if (ends == 0) chv_log::error($sformatf("%s: the rule never ends the job", what));
+    write_at(abort ? `CHV_REG_ABORT : `CHV_REG_SYND_TIMEOUT, abort ? tag : new_limit, performed + offset, changed);
+    env.drain();
+
+    header = header_valid(tag, performed, taken);
+    ready_span(exp.submit_cycle - 2, header, count, first, last);
+    chv_log::info($sformatf("%s: %s in counted cycle %0d, TREADY high in %0d cycles from %0d to %0d, header %0d",
+                            what, rejected ? "rejected" : "aborted", ends - performed, count, first, last, header));
+    if (count != ends - performed || first != performed + 1 || last != ends)
+      chv_log::error($sformatf("%s: TREADY high in %0d cycles from %0d to %0d, expected %0d from %0d to %0d", what,
+                               count, first, last, ends - performed, performed + 1, ends));
+    if (header < ends || header > ends + 32)
+      chv_log::error($sformatf("%s: header in cycle %0d, job %s in cycle %0d", what, header,
+                               rejected ? "rejected" : "aborted", ends));
+  endtask
+
+  function automatic int quiet_ready(int unsigned from, int unsigned to);
+    int count;
+    int unsigned first;
+    int unsigned last;
+    if (to < from) return 0;
+    ready_span(from, to, count, first, last);
+    return count;
+  endfunction
+
+  function automatic int unsigned ready_after(int unsigned cycle);
+    foreach (ready_cycles[i]) if (ready_cycles[i] > cycle) return ready_cycles[i];
+    return 0;
+  endfunction
+
+  // Two jobs hold the buffers, one decoding and one with its whole syndrome that is aborted. The packets
+  // of two more jobs wait at the boundary, and each first beat must be taken in the cycle in which a
+  // header is first valid, while m_axis holds that header.
+  task automatic release_at_header(int sweeps, bit [7:0] tag);
+    chv_expect jobs[4];
+    bit s[4][];
+    bit e[];
+    int unsigned waiting;
+    int unsigned valid_first;
+    int unsigned valid_second;
+    int unsigned taken_first;
+    int unsigned taken_second;
+    string what = "buffers freed at the headers";
+
+    env.submit(long_job(tag, s[0], sweeps), jobs[0]);
+    env.send_syndrome(jobs[0], s[0]);
+    wait (jobs[0].packet.finished);
+    make_syndrome(env.code, 5, 0, e, s[1]);
+    env.submit(short_job(tag + 1), jobs[1]);
+    env.send_syndrome(jobs[1], s[1]);
+    wait (jobs[1].packet.finished);
+    env.reg_write(`CHV_REG_ABORT, tag + 1);
+    jobs[1].fixed = chv_model::aborted_early(tag + 1);
+    jobs[1].check_bound = 0;
+    for (int i = 2; i < 4; i++) begin
+      make_syndrome(env.code, 5, 0, e, s[i]);
+      env.submit(short_job(tag + i), jobs[i]);
+      env.send_syndrome(jobs[i], s[i]);
+    end
+    perform_cycle(jobs[3].submit_cycle, waiting);
+    env.drain();
+
+    valid_first = header_valid(tag, jobs[0].packet.last_cycle, taken_first);
+    valid_second = header_valid(tag + 1, valid_first, taken_second);
+    chv_log::info($sformatf("%s: headers valid from %0d and %0d, taken in %0d and %0d, next first beats in %0d and %0d",
+                            what, valid_first, valid_second, taken_first, taken_second, jobs[2].packet.first_cycle,
+                            jobs[3].packet.first_cycle));
+
+    // the case needs both waiting jobs in before the first header, and both headers held
+    if (waiting + 1 >= valid_first || taken_first <= valid_first || taken_second <= valid_second) begin
+      chv_log::error($sformatf("%s: last job waits from %0d, headers valid from %0d and %0d, taken in %0d and %0d",
+                               what, waiting + 1, valid_first, valid_second, taken_first, taken_second));
+      return;
+    end
+    if (quiet_ready(jobs[1].packet.last_cycle + 1, valid_first - 1) != 0)
+      chv_log::error($sformatf("%s: TREADY high between cycles %0d and %0d, with both buffers held", what,
+                               jobs[1].packet.last_cycle + 1, valid_first - 1));
+    if (jobs[2].packet.first_cycle != valid_first)
+      chv_log::error($sformatf("%s: decoded job's header first valid in %0d, next first beat taken in %0d", what,
+                               valid_first, jobs[2].packet.first_cycle));
+    if (quiet_ready(jobs[2].packet.last_cycle + 1, valid_second - 1) != 0)
+      chv_log::error($sformatf("%s: TREADY high between cycles %0d and %0d, with both buffers held", what,
+                               jobs[2].packet.last_cycle + 1, valid_second - 1));
+    if (jobs[3].packet.first_cycle != valid_second)
+      chv_log::error($sformatf("%s: aborted job's header first valid in %0d, next first beat taken in %0d", what,
+                               valid_second, jobs[3].packet.first_cycle));
+  endtask
+
+  // One job decodes and holds a buffer. The packet of the next job is driven by hand while a third job
+  // waits, and TREADY must be high in the cycle after its TLAST. Kinds: 0 TLAST one beat early, 1 TLAST
+  // one beat late, 2 the right length with the job aborted between its beats.
+  task automatic release_after_tlast(int sweeps, int kind, bit [7:0] tag);
+    chv_expect jobs[3];
+    chv_packet packet;
+    bit s[3][];
+    bit e[];
+    int unsigned taken;
+    int unsigned valid_first;
+    int unsigned taken_first;
+    int unsigned ready;
+    string names[3] = '{"TLAST early", "TLAST late", "aborted while loading"};
+    string what = $sformatf("buffer freed after TLAST, %s", names[kind]);
+
+    env.submit(long_job(tag, s[0], sweeps), jobs[0]);
+    env.send_syndrome(jobs[0], s[0]);
+    wait (jobs[0].packet.finished);
+    for (int i = 1; i < 3; i++) begin
+      make_syndrome(env.code, 5, 0, e, s[i]);
+      env.submit(short_job(tag + i), jobs[i]);
+    end
+    jobs[1].fixed = kind == 2 ? chv_model::aborted_early(tag + 1) : chv_model::rejected(tag + 1, ERR_SYND_LENGTH);
+    jobs[1].check_bound = 0;
+
+    packet = new(tag + 1, s[1], env.code.m);
+    if (kind == 0) packet.last_beat = packet.last_beat - 1;
+    if (kind == 1) begin
+      packet.words.push_back(64'h0123_4567_89ab_cdef);
+      packet.last_beat++;
+    end
+    jobs[1].synd = s[1];
+    env.cov.packet(kind == 2 ? 1 : 3, packet.last_beat + 1);
+    for (int b = 0; b <= packet.last_beat; b++) begin
+      if (kind == 2 && b == packet.last_beat) begin
+        env.reg_write(`CHV_REG_ABORT, tag + 1);
+        repeat (3) @(posedge env.ctl.clk);
+      end
+      synd_beat(tag + 1, packet.words[b], b == packet.last_beat ? packet.bitcount[15:0] : 16'd0,
+                b == packet.last_beat, taken);
+    end
+
+    // the hand-driven valid must drop before the source drives the port
+    @(posedge env.ctl.clk);
+    env.send_syndrome(jobs[2], s[2]);
+    env.drain();
+
+    valid_first = header_valid(tag, jobs[0].packet.last_cycle, taken_first);
+    ready = ready_after(taken);
+    chv_log::info($sformatf("%s: TLAST in %0d, TREADY high again in %0d, decoding job's header valid from %0d",
+                            what, taken, ready, valid_first));
+    if (valid_first <= taken + 1)
+      chv_log::error($sformatf("%s: the decoding job's header came in %0d, before the probe in %0d", what,
+                               valid_first, taken + 1));
+    else if (ready != taken + 1)
+      chv_log::error($sformatf("%s: TLAST in %0d, TREADY high again in %0d, expected %0d with a job waiting", what,
+                               taken, ready, taken + 1));
+  endtask
+
+  task automatic synd_timeout_change();
+    chv_code_gen gen = small_gen();
+    chv_prior_gen pgen = new();
+    chv_code code;
+    int prior[];
+    int sweeps;
+    name = "synd_timeout_change";
+
+    // two-beat packets, and enough rows that a job outlasts the setup of the jobs behind it
+    gen.n = 160;
+    gen.m = 80;
+    gen.max_checks = 2;
+    code = gen.build();
+    if (!pgen.randomize()) chv_log::error("prior randomize failed");
+    pgen.build(code.n, prior);
+    setup(code, prior);
+    if (env.code == null) return;
+    env.knobs.quiet();
+    sweeps = 400 / env.code.w + 2;
+    chv_log::info($sformatf("table: N %0d M %0d W %0d, blocking jobs of %0d sweeps", env.code.n, env.code.m,
+                            env.code.w, sweeps));
+    fork
+      record_ready();
+      record_headers();
+      stall_headers(3);
+    join_none
+    measure_lead();
+
+    // raised from zero
+    limit_case(0, 1, 300, 0, 8'ha0);
+    limit_case(0, 2, 300, 0, 8'ha1);
+
+    // lowered
+    limit_case(3, 2, 600, 0, 8'ha2);
+    limit_case(3, 2, 300, 0, 8'ha3);
+    limit_case(2, 1, 256, 0, 8'ha4);
+
+    // raised
+    limit_case(1, 2, 128, 0, 8'ha5);
+    limit_case(1, 2, 255, 0, 8'ha6);
+    limit_case(1, 2, 256, 0, 8'ha7);
+
+    // abort in the time-out cycle and one cycle earlier
+    limit_case(1, 1, 256, 1, 8'ha8);
+    limit_case(1, 1, 255, 1, 8'ha9);
+
+    env.reg_write(`CHV_REG_SYND_TIMEOUT, 0);
+    hold_headers = 1;
+    release_at_header(sweeps, 8'hb0);
+    hold_headers = 0;
+    for (int kind = 0; kind < 3; kind++) release_after_tlast(sweeps, kind, 8'hc0 + 4 * kind);
   endtask
 
   task automatic synd_bitcount();

@@ -145,6 +145,7 @@ module tb_top;
       "synd_missing": tests.synd_missing();
       "synd_timeout": tests.synd_timeout();
       "synd_timeout_held": tests.synd_timeout_held();
+      "synd_timeout_change": tests.synd_timeout_change();
       "synd_bitcount": tests.synd_bitcount();
       "packet_early": tests.packet_early();
       "commit_rules": tests.commit_rules();
