@@ -165,6 +165,14 @@ Test                 Contents
                      terms before its unaborted header through two cycles
                      after it, so that one abort meets the end of the
                      elimination, with ``STATUS`` bit 8 read after each
+``abort_cs_end``     a job chosen as for ``abort_elim_end``, sent once for
+                     every abort cycle from its final check and result terms
+                     plus 16 cycles before its unaborted header through two
+                     cycles after it, so that one abort meets the end of the
+                     candidate search, with ``STATUS`` bit 8 read after
+                     each. Every run is followed by a rejected job and an
+                     uncovered job, which have no final check, sent after a
+                     final check started by the abort would have ended
 ``reset_start``      jobs in the first cycles after reset on checks spread
                      over the whole check-to-row map, without reloading the
                      table, and ``STATUS`` bit 4 during the map clear

@@ -788,19 +788,9 @@ class osd_tests;
     pack(t, syndrome, values, beats);
   endfunction
 
-  // an abort in every cycle around the end of the elimination of one OSD-CS job
-  task automatic abort_elim_end();
-    osd_table t;
-    osd_result want;
-    bit [63:0] beats[$];
-    bit found = 0;
-    int latency, duration, first, last, tail, missed, took, late;
-    env.knobs.axil_delay = 0;
-    env.knobs.gap_pct = 0;
-    env.knobs.ready_pct = 100;
-
-    // C = C_u = 64, rank 46, L = 8, 37 candidates, chosen by the model
-    for (int attempt = 0; attempt < 200 && !found; attempt++) begin
+  // C = C_u = 64, rank 46, L = 8, 37 candidates, chosen by the model
+  function bit cs_job(output osd_table t, output osd_result want, output bit [63:0] beats[$]);
+    for (int attempt = 0; attempt < 200; attempt++) begin
       osd_job job = new();
       t = elim_end_table();
       job.table_state = t.copy();
@@ -809,22 +799,21 @@ class osd_tests;
       job.settings.threshold = 127;
       job.settings.column_limit = 64;
       job.settings.lambda = 8;
-      for (int shot = 0; shot < 20 && !found; shot++) begin
+      for (int shot = 0; shot < 20; shot++) begin
         elim_end_job(t, job.beats);
         want = env.sb.model.run(job);
-        found = want.status == ST_SUCCESS && want.list_length == 64 && want.columns_used == 64 &&
-                want.rank == 46 && want.order == 8 && want.candidates == 37;
-        if (found) beats = job.beats;
+        if (want.status == ST_SUCCESS && want.list_length == 64 && want.columns_used == 64 && want.rank == 46 &&
+            want.order == 8 && want.candidates == 37) begin
+          beats = job.beats;
+          return 1;
+        end
       end
     end
-    if (!found) begin
-      osd_log::error("no OSD-CS job with C = C_u = 64, rank 46 and L = 8 found");
-      return;
-    end
-    env.load_and_commit(t);
-    env.set_settings(127, 64, 8);
+    return 0;
+  endfunction
 
-    // header cycle of the job without an abort
+  // header cycle of the job without an abort, counted from the take
+  task automatic header_after_take(bit [63:0] beats[$], output int duration);
     for (int run = 0; run < 2; run++) begin
       env.send(env.make_job(beats));
       env.drain();
@@ -833,37 +822,152 @@ class osd_tests;
                                 env.sb.last_header - env.sb.last_take, duration));
       duration = env.sb.last_header - env.sb.last_take;
     end
+  endtask
+
+  function int final_check_term(osd_table t, osd_result want);
+    int cycles = C_MAX + 16;
+    for (int j = 0; j < t.n; j++)
+      if (want.correction[j/64][j%64] != want.hard[j/64][j%64]) cycles += t.words(j) + 2;
+    return cycles;
+  endfunction
+
+  function int result_term(osd_table t);
+    return (t.n + 63) / 64 + 6;
+  endfunction
+
+  // one run of the job with its abort performed offset cycles after the take
+  task automatic aimed_abort(bit [63:0] beats[$], int offset, int latency, inout int missed, output int perform,
+                             output bit took);
+    int take;
+    int took_before = env.sb.aborts_took;
+    env.send(env.make_job(beats));
+    while (env.sb.expected.size() == 0) @(posedge ctl.clk);
+    take = env.sb.take_of(env.sb.expected[0]);
+    abort_at(take + offset, latency);
+    perform = env.sb.last_perform;
+    if (perform != take + offset && missed++ < 5)
+      osd_log::error($sformatf("abort performed %0d cycles after the take, aimed at %0d", perform - take, offset));
+    env.drain();
+    took = env.sb.aborts_took != took_before;
+    check_abort_status(took);
+  endtask
+
+  // an abort in every cycle around the end of the elimination of one OSD-CS job
+  task automatic abort_elim_end();
+    osd_table t;
+    osd_result want;
+    bit [63:0] beats[$];
+    int latency, duration, first, last, tail, missed, took, late;
+    env.knobs.axil_delay = 0;
+    env.knobs.gap_pct = 0;
+    env.knobs.ready_pct = 100;
+    if (!cs_job(t, want, beats)) begin
+      osd_log::error("no OSD-CS job with C = C_u = 64, rank 46 and L = 8 found");
+      return;
+    end
+    env.load_and_commit(t);
+    env.set_settings(127, 64, 8);
+    header_after_take(beats, duration);
     write_latency(latency);
     env.sb.natural_duration = duration;
 
     // the elimination ends before the candidates, the final check and the result, so the window starts their
     // terms before the header, and the elimination term earlier still as a margin
-    tail = 2 * want.columns_used + 6 + C_MAX + want.candidates + 16 + C_MAX + 16 + (t.n + 63) / 64 + 6;
-    for (int j = 0; j < t.n; j++)
-      if (want.correction[j/64][j%64] != want.hard[j/64][j%64]) tail += t.words(j) + 2;
+    tail = 2 * want.columns_used + 6 + C_MAX + want.candidates + 16 + final_check_term(t, want) + result_term(t);
     first = duration - tail > latency + 2 ? duration - tail : latency + 2;
     last = duration + 2;
     osd_log::info($sformatf("job %s, header %0d cycles after the take, aborts at %0d to %0d, write latency %0d",
                             want.show(), duration, first, last, latency));
 
     for (int offset = first; offset <= last; offset++) begin
-      int take;
-      int took_before = env.sb.aborts_took;
-      env.send(env.make_job(beats));
-      while (env.sb.expected.size() == 0) @(posedge ctl.clk);
-      take = env.sb.take_of(env.sb.expected[0]);
-      abort_at(take + offset, latency);
-      if (env.sb.last_perform != take + offset && missed++ < 5)
-        osd_log::error($sformatf("abort performed %0d cycles after the take, aimed at %0d", env.sb.last_perform - take,
-                                 offset));
-      env.drain();
-      if (env.sb.aborts_took != took_before) took++;
+      int perform;
+      bit hit;
+      aimed_abort(beats, offset, latency, missed, perform, hit);
+      if (hit) took++;
       else late++;
-      check_abort_status(env.sb.aborts_took != took_before);
     end
 
     osd_log::info($sformatf("%0d aborts took effect, %0d came at or after the header", took, late));
     if (took == 0 || late == 0) osd_log::error("the aborts did not fall on both sides of the header");
+    env.check_counters();
+  endtask
+
+  // check c in the residual and every column on c more reliable than the rest, so that no used column touches c
+  function void uncovered_job(osd_table t, output bit [63:0] beats[$]);
+    bit syndrome[] = new[t.m];
+    int values[] = new[t.n];
+    int c = osd_knobs::pick(0, t.m - 1);
+    foreach (syndrome[i]) syndrome[i] = osd_knobs::pick(0, 1);
+    syndrome[c] = 1;
+    for (int j = 0; j < t.n; j++) begin
+      values[j] = osd_knobs::pick(0, 3) == 0 ? -osd_knobs::pick(1, 120) : osd_knobs::pick(1, 120);
+      for (int k = t.ptr[j]; k < t.ptr[j+1]; k++) if (t.chk[k] == c) values[j] = 127;
+    end
+    pack(t, syndrome, values, beats);
+  endfunction
+
+  // an abort in every cycle around the end of the candidate search, each run followed by a rejected and an
+  // uncovered job, neither of which has a final check
+  task automatic abort_cs_end();
+    osd_table t;
+    osd_result want;
+    bit [63:0] beats[$];
+    bit [63:0] uncovered[$];
+    bit found = 0;
+    int latency, duration, first, last, spacing, missed, took, late, runs;
+    env.knobs.axil_delay = 0;
+    env.knobs.gap_pct = 0;
+    env.knobs.ready_pct = 100;
+    if (!cs_job(t, want, beats)) begin
+      osd_log::error("no OSD-CS job with C = C_u = 64, rank 46 and L = 8 found");
+      return;
+    end
+    env.load_and_commit(t);
+    env.set_settings(127, 64, 8);
+    for (int attempt = 0; attempt < 100 && !found; attempt++) begin
+      uncovered_job(t, uncovered);
+      found = predict(t, uncovered, 127, 64, 8).status == ST_UNCOVERED;
+    end
+    if (!found) begin
+      osd_log::error("no uncovered job found");
+      return;
+    end
+    header_after_take(beats, duration);
+    write_latency(latency);
+    env.sb.natural_duration = duration;
+
+    // the search ends at most the final check and result terms before the header, and an abort reaches the core
+    // within the 16 cycles in which its header must follow, so the window starts that much earlier
+    first = duration - final_check_term(t, want) - result_term(t) - 16;
+    if (first < latency + 2) first = latency + 2;
+    last = duration + 2;
+
+    // a final check begun by the abort would have ended, with 16 cycles to spare, before the next jobs come
+    spacing = 16 + final_check_term(t, want) + result_term(t) + 16;
+    osd_log::info($sformatf("job %s, header %0d cycles after the take, aborts at %0d to %0d, next jobs %0d cycles after each, write latency %0d",
+                            want.show(), duration, first, last, spacing, latency));
+
+    for (int offset = first; offset <= last; offset++) begin
+      int perform;
+      bit hit;
+      int cut = osd_knobs::pick(1, beats.size() - 1);
+      aimed_abort(beats, offset, latency, missed, perform, hit);
+      if (hit) took++;
+      else late++;
+      while (ctl.cycle < perform + spacing) @(posedge ctl.clk);
+      env.send(env.make_job(beats[0:cut-1]));
+      env.drain();
+      env.send(env.make_job(uncovered));
+      env.drain();
+      runs++;
+    end
+
+    osd_log::info($sformatf("%0d aborts took effect, %0d came at or after the header, %0d rejected and %0d uncovered jobs",
+                            took, late, env.sb.status_count[ST_REJECTED], env.sb.status_count[ST_UNCOVERED]));
+    if (took == 0 || late == 0) osd_log::error("the aborts did not fall on both sides of the header");
+    if (env.sb.status_count[ST_REJECTED] != runs || env.sb.status_count[ST_UNCOVERED] != runs)
+      osd_log::error($sformatf("%0d runs, but %0d rejected and %0d uncovered results", runs,
+                               env.sb.status_count[ST_REJECTED], env.sb.status_count[ST_UNCOVERED]));
     env.check_counters();
   endtask
 

@@ -178,6 +178,7 @@ module tb_osd_top;
       "after_fail": tests.after_fail();
       "abort": tests.abort();
       "abort_elim_end": tests.abort_elim_end();
+      "abort_cs_end": tests.abort_cs_end();
       "reset_start": tests.reset_start();
       "reset_traffic": tests.reset_traffic();
       "traffic": tests.traffic();
