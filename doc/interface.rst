@@ -423,11 +423,12 @@ tags of all waiting jobs:
 
 A syndrome packet must have exactly ``ceil(M/64)`` beats with ``TLAST`` on the
 last and a bit count equal to M. A packet whose ``TLAST`` comes early, whose
-beat ``ceil(M/64)`` has no ``TLAST``, or whose bit count differs rejects its
-job with ``SYND_LENGTH`` (``0x03``). The rest of a long packet is drained to
-``TLAST``. The job is rejected at the beat where the fault is known. Tail beats of a packet cut by a reset
-arrive as a new packet and are paired or drained by their tag like any
-other.
+beat ``ceil(M/64) - 1`` (its expected last beat, counting from beat 0) has no
+``TLAST``, or whose bit count differs rejects its job with ``SYND_LENGTH``
+(``0x03``). The rest of a long packet is drained to ``TLAST``. The job is
+rejected at the beat where the fault is known. Tail beats of a packet cut by
+a reset arrive as a new packet and are paired or drained by their tag like
+any other.
 
 The block has two syndrome buffers, so the next job's syndrome loads while
 the current job decodes. A job holds a buffer from the cycle after its
@@ -473,6 +474,8 @@ write has no effect. An abort that arrives after its job has finished
 therefore never touches a later job with another tag. A later job with the
 same tag is selected by the rule above.
 
+* A queued job that is already rejected (at its submit or at the syndrome
+  intake) keeps its rejection. It completes rejected with its error code.
 * A job that is still queued (waiting for its syndrome, loading it, or with
   its syndrome complete) or that is initializing is aborted at once. It
   completes in its turn with status aborted, error code zero and no
