@@ -678,6 +678,18 @@ Test                       Checks                                               
                            cycle of the ``commit`` interrupt against the
                            commit time for a passing table with 200 idle
                            rows, a missing check and N of zero
+``commit_refused_length``  commit requests of a code with 64 more variables,    R5
+                           refused while a job decodes and two wait, while the
+                           last job decodes, while its result is held on
+                           ``m_axis`` and during a check pass:
+                           ``CODE_STATUS``, ``CNT_REFUSED``, the refused
+                           interrupt bit and ``irq``. A table write beside the
+                           first is refused with SLVERR. The results of the
+                           jobs in flight and of a job after the refusals have
+                           the correction length of the committed N, as
+                           modelled and on the port, and a job after an
+                           accepted commit of the second code has the new
+                           length
 ``axi_bursts``             FIXED, WRAP, burst type 3 and every size but 8       R5
                            bytes write nothing. A burst over the reserved
                            bytes of row 0 into row 1 and a burst past the end

@@ -76,6 +76,7 @@ package chv_tb_pkg;
   `include "chv_directed_ports.svh"
   `include "chv_tests_search.svh"
   `include "chv_directed_exact.svh"
+  `include "chv_directed_commit.svh"
 
 endpackage
 

@@ -149,6 +149,7 @@ module tb_top;
       "synd_bitcount": tests.synd_bitcount();
       "packet_early": tests.packet_early();
       "commit_rules": tests.commit_rules();
+      "commit_refused_length": chv_directed_commit::run(env, name);
       "axi_bursts": tests.axi_bursts();
       "queue_full": tests.queue_full();
       "settings_errors": tests.settings_errors();
