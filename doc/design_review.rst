@@ -60,7 +60,7 @@ First review
      - Accepted table writes clear the committed state, a commit is refused
        while jobs are queued or running, and table writes are refused during
        the check pass.
-     - ``commit_rules``
+     - ``commit_rules``, ``commit_refused_length``
    * - R6
      - A reset in mid-packet turned the packet's tail into the next job's
        syndrome.
