@@ -164,7 +164,11 @@ sink and result source. It answers ``JOB_SUBMIT`` and ``ABORT`` at
 ``DEC_BASE``, answers any other address with ``SLVERR``, answers an abort
 with ``SLVERR`` one time in eight, takes the syndrome packet of each waiting
 job and drains any other packet as stray. A result goes out only after its
-submit's response unless the test asks for it earlier.
+submit's response unless the test asks for it earlier. A test can also have
+a two-beat stale packet with an earlier tag and a chosen status follow a
+window's result a set number of cycles after its last beat. The commit
+packet sink can take one beat at a time, hold the last beat of a final
+packet, and become ready from a chosen cycle.
 
 The true correction is worked out from the injected errors of the window's
 rounds, the data errors of failed windows folded into round 0 (from the frame
@@ -291,8 +295,9 @@ Property                       Checks
 ``check_duration``             the check stays within ``ceil(N / 2) + 8``
                                cycles
 ``check_ends``                 the check is decided at that limit
-``stop_after_write``           ``stop_req`` only with the ``STOP`` write's
-                               response valid and the state stopping
+``stop_after_write``           ``stop_req`` exactly in the cycle after a
+                               ``STOP`` write performed while running, as
+                               its response rises
 ``irq_registered``             ``irq`` is the registered OR of the enabled
                                flags
 ``commit_sets_bits``           a commit packet's last beat sets ``COMMIT``, and
@@ -356,7 +361,8 @@ Property                           Checks
 =================================  ============================================
 ``start_only_when_idle``           a stream starts only from idle
 ``start_runs``                     a start enters running with t0 at 0
-``stop_enters_stopping``           a stop in running enters stopping at once
+``stop_enters_stopping``           stopping starts exactly when ``stop_req``
+                                   meets the running state, and holds
 ``submit_when_no_window``          a submit only with no window open, no job
                                    and the submit unit free
 ``request_when_ready``             a write request only when the submit unit is
@@ -495,7 +501,8 @@ Property                 Checks
                          - 1
 ``outcome_cause_rule``   the cause in the order of the decision table
 ``outcome_after_walk``   the outcome after the last toggle
-``outcome_status``       the header's status with the outcome
+``outcome_status``       the status of the matching header with the
+                         outcome
 ``outcome_once``         one outcome per result
 ``stale_at_last_beat``   a stale packet reported at its last beat
 ``stale_tag``            with its first beat's tag
