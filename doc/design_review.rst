@@ -1053,3 +1053,72 @@ tests are those of the manager's testbench (kind ``win`` in
      - ``wm5`` (m just above a multiple of 64 at the build's limits), the
        cycle bound of every window in the testbench and in
        ``chv_win_top_sva``
+
+Review of the syndrome time-out and the stop rule
+-------------------------------------------------
+
+The syndrome time-out of the decoder now counts only cycles in which a
+syndrome buffer is free (``6c2efab``), and the manager's stop takes effect
+only when the stream runs in the perform cycle of the ``STOP`` write and has
+not ended by cycle p (``5eb9799``, ``d4de43b``). Both were reviewed by a
+reviewer who had no part in them. The reviewer read the changed RTL, the
+checkers of the manager and the Pairing syndromes with jobs and Stop
+sections, worked the cases below cycle by cycle, and ran a unit simulation of
+``chv_synd_intake`` with the limit raised and lowered while a job waits. No
+RTL fault was found. The four findings were in the specifications and were
+fixed there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 8 32 23
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - T1
+     - ``SYND_TIMEOUT`` is 0 when a lone job is submitted and is written to
+       1 after 300 cycles, or lowered from 3 to 2 after 600. The
+       specification named the 256 T-th counted cycle as the rejection
+       cycle, which has passed, so a model waits forever. The intake rejects
+       the job in the first counted cycle after the write.
+     - medium
+     - The specification states that cycles count while the limit is zero,
+       that a write applies from the cycle after its perform cycle, and that
+       the job is rejected in the first counted cycle at which its count has
+       reached the limit.
+     - ``synd_timeout_change`` (raised from zero, lowered past and short of
+       the count, raised in time and too late)
+   * - T2
+     - Job A decodes in buffer 0, job B has its whole syndrome in buffer 1
+       and is aborted, job C waits. A model that frees B's buffer when B's
+       decoding would end has C counting and ``s_axis_tready`` high. The
+       intake keeps the buffer until B's result header, and frees the
+       buffer of a length fault only after ``TLAST``.
+     - medium
+     - The specification gives the cycles by port events: a buffer is held
+       from the cycle after the first beat and freed in the cycle in which
+       the job's result header is first valid, or in the cycle after
+       ``TLAST`` for a length fault or an abort while the packet loads.
+     - ``synd_timeout_held``, ``synd_timeout_change`` (release at the header
+       of a decoded and of an aborted job, after ``TLAST`` of an early, a
+       late and an aborted packet)
+   * - T3
+     - An ``ABORT`` of a waiting job performed in the cycle in which its
+       time-out fires. The job completes rejected with ``SYND_TIMEOUT``,
+       which the Abort section did not foresee.
+     - low
+     - A row of the requests that meet gives the outcome.
+     - ``synd_timeout_change``
+   * - T4
+     - The Stop section asked for the running state in cycle p, where the
+       state already reads stopping when the stop takes effect. Read
+       literally, no stop ever takes effect.
+     - low
+     - The section says the stream must not have ended by cycle p, which a
+       ``STOP`` performed in the cycle of the final packet's last beat or of
+       the empty end packet's does not meet.
+     - ``stop_at_final`` (perform cycles from four before to two after the
+       last beat of a final and of an empty end packet, and round the first
+       running cycle)
