@@ -32,24 +32,6 @@ class chv_directed_commit extends chv_directed_ports;
     end
   endtask
 
-  // plain BP runs all its sweeps without satisfying the syndrome
-  function automatic chv_job unsatisfied_job(bit [7:0] tag, int sweeps, output bit s[]);
-    chv_job job = plain_job(tag);
-    int prior[];
-    job.max_iter = sweeps;
-    env.priors_of(job.prior_buffer, env.code.n, prior);
-    for (int attempt = 0; attempt < 200; attempt++) begin
-      chv_model model = new(env.code);
-      chv_result res;
-      bit e[];
-      make_syndrome(env.code, 20, 1, e, s);
-      res = model.decode(job, prior, s);
-      if (res.status == ST_INVALID && res.sweeps == sweeps) return job;
-    end
-    chv_log::error($sformatf("no syndrome found that plain BP leaves unsatisfied for %0d sweeps", sweeps));
-    return job;
-  endfunction
-
   // the model must give the job a correction of exactly ceil(n / 64) beats
   function automatic void expect_length(chv_expect exp, int n, ref int want_beats[bit [7:0]]);
     chv_model model = new(exp.code);
@@ -149,11 +131,11 @@ class chv_directed_commit extends chv_directed_ports;
     // one job decoding and two queued
     base = env.results;
     begin
-      chv_job job = unsatisfied_job(8'hc0, 40, s);
+      chv_job job = long_job(8'hc0, s, 40);
       submit_with(job, s, flight[0]);
       plain_submit(8'hc1, flight[1], s);
       env.send_syndrome(flight[1], s);
-      job = unsatisfied_job(8'hc2, 40, s);
+      job = long_job(8'hc2, s, 40);
       submit_with(job, s, flight[2]);
     end
     foreach (flight[i]) expect_length(flight[i], n0, want_beats);
