@@ -36,7 +36,7 @@ set_load 0.02 [all_outputs]
 
 # rst_n is one unbuffered net to every register until placement repair
 # buffers it, so layout leaves it untimed up to the clock tree step, where
-# reset_timing.tcl drops the exception again
+# pre_cts.tcl drops the exception again
 if {[info exists ::env(CHV_LAYOUT)]} {
   set_false_path -from [get_ports rst_n]
 }

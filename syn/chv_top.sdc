@@ -39,7 +39,7 @@ set_load 0.02 [all_outputs]
 # rst_n is one unbuffered net to every register until placement repair
 # buffers it, and its delay would steer the timing-driven placer and the early
 # repair. Layout therefore leaves it untimed up to the clock tree step, where
-# reset_timing.tcl drops the exception, so repair and sign-off time it again.
+# pre_cts.tcl drops the exception, so repair and sign-off time it again.
 if {[info exists ::env(CHV_LAYOUT)]} {
   set_false_path -from [get_ports rst_n]
 }

@@ -59,8 +59,9 @@ export USE_FILL = 1
 # fill cells only, because the decap cells break rule M1.b in the kit's DRC deck
 export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
 
-# power grid with the macro supplies, reset timing from the clock tree on
+# power grid with the macro supplies, reset timing and clock entries of kept
+# modules before the clock tree
 export CHV_LAYOUT = 1
 export PDN_TCL = $(CHV_ROOT)/syn/pdn.tcl
-export PRE_CTS_TCL = $(CHV_ROOT)/syn/reset_timing.tcl
+export PRE_CTS_TCL = $(CHV_ROOT)/syn/pre_cts.tcl
 export POST_FINAL_REPORT_TCL = $(CHV_ROOT)/syn/signoff.tcl
