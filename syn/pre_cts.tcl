@@ -2,9 +2,9 @@
 unset_path_exceptions -from [get_ports rst_n]
 
 # clock entry of kept modules
-# A buffer goes in at the clock port of every kept module, because otherwise the
+# a buffer goes in at the clock port of every kept module, because otherwise the
 # tree builder hangs the module's tree on a far leaf of its parent's tree, over
-# a wire that the balance of the tree does not see.
+# a wire that the balance of the tree does not see
 if {$::env(OPENROAD_HIERARCHICAL)} {
   set entry_cell sg13g2_buf_16
   set modules {}
