@@ -25,14 +25,19 @@ if {$::env(OPENROAD_HIERARCHICAL)} {
       error "no clock net inside $module"
     }
     set loads {}
+    set kept {}
     set x 0.0
     set y 0.0
     foreach pin [get_pins -quiet -of_objects $net -filter "is_hierarchical == 0"] {
       if {[get_property $pin direction] ne "input"} {
         error "[get_full_name $pin] drives the clock inside $module"
       }
+      set inst [[sta::sta_to_db_pin $pin] getInst]
       lappend loads $pin
-      set box [[[sta::sta_to_db_pin $pin] getInst] getBBox]
+      if {[$inst isDoNotTouch]} {
+        lappend kept $inst
+      }
+      set box [$inst getBBox]
       set x [expr {$x + [$box xCenter]}]
       set y [expr {$y + [$box yCenter]}]
     }
@@ -49,13 +54,8 @@ if {$::env(OPENROAD_HIERARCHICAL)} {
 
     # the drivers kept for the unit proofs refuse a buffer before them, so their
     # dont_touch is lifted while the buffer goes in
-    set kept {}
-    foreach pin $loads {
-      set inst [[sta::sta_to_db_pin $pin] getInst]
-      if {[$inst isDoNotTouch]} {
-        lappend kept $inst
-        $inst setDoNotTouch 0
-      }
+    foreach inst $kept {
+      $inst setDoNotTouch 0
     }
     set buffer [insert_buffer -buffer_cell $entry_cell -load_pins $loads -location [list $x $y] \
       -buffer_name clk_entry -net_name clk_entry]
