@@ -37,7 +37,7 @@ def build_list(build):
     return defines, sources
 
 
-def read_units(defines, sources, tops, cut, params=(), fold=False, exposed=(), free_units=()):
+def read_units(defines, sources, tops, cut, params=(), fold=False, exposed=(), free_units=(), keep=False):
     options = ["-I", str(ROOT / "rtl")] + [f"-D {define}" for define in defines]
     if not cut:
         command = ["read_slang"] + SLANG_OPTIONS + options + [str(source) for source in sources]
@@ -52,14 +52,17 @@ def read_units(defines, sources, tops, cut, params=(), fold=False, exposed=(), f
         script += ["design -reset", read]
         if params:
             script.append(" ".join(["chparam"] + [f"-set {name} {value}" for name, value in params] + [top]))
-        boxes = " ".join(["*chv_ram_*"] + list(free_units))
-        script += [f"hierarchy -top {top}", f"rename -top {top}", f"blackbox {boxes}", "proc", "flatten"]
+        boxes = " ".join(([] if keep else ["*chv_ram_*"]) + list(free_units))
+        script += [f"hierarchy -top {top}", f"rename -top {top}"]
+        script += [f"blackbox {boxes}"] if boxes else []
+        script += ["proc", "flatten"]
         if fold:
             script += FOLD
         if exposed:
             script += ["memory_map", "opt_clean"] + [f"expose w:{name}" for name in exposed]
         boxes = " ".join(f"t:{box}" for box in boxes.split())
-        script += [f"expose -evert -sep __ {boxes}", f"hierarchy -top {top}", f"design -save unit_{index}"]
+        script += [f"expose -evert -sep __ {boxes}"] if boxes else []
+        script += [f"hierarchy -top {top}", f"design -save unit_{index}"]
     script.append("design -reset")
     script += [f"design -copy-from unit_{index} {top}" for index, top in enumerate(tops)]
     return script
@@ -208,7 +211,7 @@ def main():
     parser.add_argument("mutant")
     parser.add_argument("copy", type=Path, help="folder of the rtl copy with the fault")
     parser.add_argument("work", type=Path)
-    parser.add_argument("--build", help="build of the file list, osd_small for the post-processor and small otherwise")
+    parser.add_argument("--build", help="build of the file list, by default the small build of the row's block")
     parser.add_argument("--module", help="module to compare, by default the one of the row's file")
     parser.add_argument("--depth", type=int, default=20)
     parser.add_argument("--cut-memories", action="store_true",
@@ -227,20 +230,29 @@ def main():
                         help="checker of proofs/ on the faulty copy alone instead of a miter, with --cut-memories only")
     parser.add_argument("--free-unit", action="append", default=[], metavar="MODULE",
                         help="unit removed with its outputs left free, with --observe only")
+    parser.add_argument("--keep-memories", action="store_true",
+                        help="RAM wrappers kept with any power-up contents, with --observe only")
+    parser.add_argument("--through", action="append", default=[], metavar="MODULE",
+                        help="module between the compared and the faulty one that gets a twin as well")
     args = parser.parse_args()
 
+    if args.keep_memories and not args.observe:
+        sys.exit("--keep-memories needs --observe")
+    # kept memories are read by the same reader as cut ones
+    yosys_reader = args.cut_memories or args.keep_memories
     params = [tuple(item.split("=", 1)) for item in args.param]
-    if params and not args.cut_memories:
+    if params and not yosys_reader:
         sys.exit("--param needs --cut-memories")
     for option, value in (("--fold-selects", args.fold_selects), ("--expose", args.expose),
                           ("--observe", args.observe)):
-        if value and not args.cut_memories:
+        if value and not yosys_reader:
             sys.exit(f"{option} needs --cut-memories")
     if args.free_unit and not args.observe:
         sys.exit("--free-unit needs --observe")
     row = table_row(args.mutant)
     faulty = Path(row["file"]).name
-    build = args.build or ("osd_small" if faulty.startswith("chv_osd_") else "small")
+    block = next((prefix for prefix in ("osd", "win") if faulty.startswith(f"chv_{prefix}_")), None)
+    build = args.build or (f"{block}_small" if block else "small")
     module = args.module or Path(faulty).stem
     args.work.mkdir(parents=True, exist_ok=True)
     defines, sources = build_list(build)
@@ -256,20 +268,22 @@ def main():
     # an enclosing module compared instead of the faulty one gets its own twin naming the faulty twins
     extra = []
     if module not in names:
-        enclosing = next(source for source in sources
-                         if re.search(rf"^\s*module\s+{module}\b", source.read_text(), re.M))
-        text = enclosing.read_text()
-        for name in names + [module]:
-            text = re.sub(rf"\b{name}\b", f"{name}_mutant", text)
-        extra.append(args.work / f"{enclosing.stem}_mutant.v")
-        extra[-1].write_text(text)
+        enclosing = [next(source for source in sources
+                          if re.search(rf"^\s*module\s+{name}\b", source.read_text(), re.M))
+                     for name in args.through + [module]]
+        for source in enclosing:
+            text = source.read_text()
+            for name in names + args.through + [module]:
+                text = re.sub(rf"\b{name}\b", f"{name}_mutant", text)
+            extra.append(args.work / f"{source.stem}_mutant.v")
+            extra[-1].write_text(text)
 
     harness = PROOFS / f"{args.mutant}.sv"
     if args.observe:
         # the faulty copy alone, read once, with the read data of its memories left free
         unit = args.work / "unit.il"
         script = read_units(defines, sources + [twin] + extra, [f"{module}_mutant"], True, params,
-                            args.fold_selects, args.expose, args.free_unit)
+                            args.fold_selects, args.expose, args.free_unit, args.keep_memories)
         script += [f"write_rtlil {unit}", f"write_json -compat-int {args.work}/ports.json"]
         result = subprocess.run(["yosys", "-q", "-p", "; ".join(script)], capture_output=True, text=True)
         if result.returncode != 0:
@@ -313,7 +327,7 @@ def main():
     # and at any value in a faulty copy checked alone
     # out-of-range selects of the cut units read a free value of their own in each copy
     initial = "" if args.observe else "setundef -zero -init\n"
-    undefined = "techmap t:$shiftx\nsetundef -anyseq\n" if args.cut_memories else ""
+    undefined = "techmap t:$shiftx\nsetundef -anyseq\n" if yosys_reader else ""
     sby = f"""[tasks]
 pdr
 prove
