@@ -1362,10 +1362,12 @@ units. The faults are listed in ``dv/mutants/table.tsv``, one changed line
 each. They are deliberate test bugs, and every one is applied only to a copy
 of ``rtl/`` in the build folder. The product holds no switch for them.
 
-The table holds 46 rows. Rows m01 to m30 were drawn on the decoder units, 15
+The table holds 62 rows. Rows m01 to m30 were drawn on the decoder units, 15
 on control lines and 15 on datapath lines. Rows m31 to m46 were drawn later on
-the post-processor units, 8 on control lines and 8 on datapath lines. Every
-draw is committed before any run. A row leaves the table only when its copy
+the post-processor units and rows m47 to m62 on the sliding-window manager's
+units, 8 on control lines and 8 on datapath lines in each draw. The three
+draws are scored as one table, so the two waivers are shared by all 62 rows.
+Every draw is committed before any run. A row leaves the table only when its copy
 does not build. When the RTL moves a row's line, the row is given the line's
 new number. When the line itself is gone, the row is replaced by the same
 operator on the code that took over the line's job, and its note says so.
@@ -1381,7 +1383,9 @@ commit     commit in which the line number counts
 unit       ``bt``, ``cnu``, ``code``, ``osc``, ``regs_q``, ``synd`` or
            ``vnu``, and ``osd_regs``, ``osd_table`` (with
            ``chv_osd_table_pass``), ``osd_intake``, ``osd_select``,
-           ``osd_elim``, ``osd_cs`` or ``osd_out`` on the post-processor
+           ``osd_elim``, ``osd_cs`` or ``osd_out`` on the post-processor,
+           and ``win_regs``, ``win_intake``, ``win_seq``, ``win_submit``,
+           ``win_build``, ``win_scatter`` or ``win_commit`` on the manager
 class      ``control`` or ``datapath``
 operator   name of the change, from the operator table below
 old        the line as drawn, without its indentation
@@ -1402,7 +1406,9 @@ by default), so that uncommitted edits are never drawn. The decoder draw
 reads the files of the decoder units, which are every ``rtl/chv_*.v`` except
 ``chv_top.v``, the RAM wrappers and the post-processor. The post-processor
 draw (``--draw osd``) reads every ``rtl/chv_osd_*.v`` except
-``chv_osd_top.v`` and appends its rows to the table. A
+``chv_osd_top.v`` and appends its rows to the table, and the manager draw
+(``--draw win``) does the same with every ``rtl/chv_win_*.v`` except
+``chv_win_top.v``. A
 candidate line is an assignment or an ``if`` condition to which at least
 one operator applies. The reset test itself (``if (!rst_n)``), loop headers
 and generate conditions are left out, but the assignments of a reset branch
@@ -1525,10 +1531,13 @@ part selects read a free value, a separate one in each unit. A unit that is
 still too large is compared with smaller array parameters (``--param``),
 which keep every line of its logic.
 
-A row of a ``chv_osd_*`` file is compared in the build ``osd_small``, which
-``miter.py`` takes for such a file. Its steps name ``--cut-memories`` also
-where the unit holds no RAM wrapper, because ``read_slang`` gives the
-function ``sat_add`` of ``chv_osd_select`` two drivers in the same way.
+A row of a ``chv_osd_*`` or ``chv_win_*`` file is compared in the build
+``osd_small`` or ``win_small``, which ``miter.py`` takes for such a file. Its
+steps name ``--cut-memories`` also where the unit holds no RAM wrapper. In
+the post-processor this is because ``read_slang`` gives the function
+``sat_add`` of ``chv_osd_select`` two drivers in the same way, and in the
+manager because the model that ``read_slang`` gives of ``chv_win_build`` and
+``chv_win_seq`` keeps undefined bits, which the prover refuses.
 
 A row whose miter does not finish in time is instead checked on the faulty
 copy alone (``--observe``). The step names a checker in
@@ -1547,31 +1556,41 @@ out-of-range selects are mapped, because a part select indexed by a product
 (``offset_reg`` and ``job_hist`` in ``chv_osd_select``) otherwise becomes a
 shift by a 32-bit amount, which maps to about 800,000 multiplexers.
 
-Every proof below ends in ``abc scorr``, whose one-step induction matches
-every register of the faultless unit with its twin, after which ``pdr``
-closes at frame 1. The times are those of the run on commit ``cb851d5``,
-three slots on a loaded machine.
+Every proof below but m49 ends in ``abc scorr``, whose one-step induction
+matches every register of the faultless unit with its twin, after which
+``pdr`` closes at frame 1. In m49 the flag's difference reaches the fill and
+beat registers, so ``scorr`` leaves them unmatched and ``pdr`` finds the
+invariant itself. The times are those of ``make mutants`` on commit
+``04ede18`` (``MUTANT_JOBS=6`` on eight cores), with the reading of the unit
+by ``miter.py`` included.
 
 =====  ======================================================================
 Row    Proof
 =====  ======================================================================
-m23    ``chv_synd_intake`` miter of every output, passed in 11 s
-m15    ``chv_osc`` miter of every output, passed in 462 s
+m23    ``chv_synd_intake`` miter of every output, passed in 7 s
+m15    ``chv_osc`` miter of every output, passed in 216 s
 m25    ``chv_synd_parity`` with ``sum_exact`` compared under ``sum_valid``,
-       passed in 9 s, and ``chv_bt`` consumer of ``sum_exact`` under
-       ``sum_valid`` with the snapshot memory cut, passed in 53 s
+       passed in 3 s, and ``chv_bt`` consumer of ``sum_exact`` under
+       ``sum_valid`` with the snapshot memory cut, passed in 16 s
 m01    ``chv_bt`` with ``res_sweeps`` compared under ``res_valid`` and the
-       snapshot memory cut, passed in 39 s, and ``chv_synd_format``
-       consumer of ``res_sweeps`` under ``res_valid``, passed in 2 s
+       snapshot memory cut, passed in 14 s, and ``chv_synd_format``
+       consumer of ``res_sweeps`` under ``res_valid``, passed in 1 s
 m09    ``chv_code`` miter of every output with its four memories cut, at
        ``N_MAX`` 64, ``M_MAX`` 32, ``E_MAX`` 256 and ``W_MAX`` 16, passed in
-       85 s. At the small build's sizes it did not finish in 1,200 s in an
+       31 s. At the small build's sizes it did not finish in 1,200 s in an
        earlier run, still building its model
-m07    the ``chv_code`` miter was stopped at 6 GB while its AIG was built,
-       before memories were cut
+m07    ``chv_code`` miter with the cut and sizes of m09, passed in 31 s.
+       Before the memories were cut, the miter at the small build's sizes
+       was stopped at 6 GB while its model was built
+m49    ``chv_win_build`` miter of every output, passed in 192 s
+m60    ``chv_win_seq`` with ``build_tag`` compared under ``build_start``,
+       passed in 7 s, and ``chv_win_build`` consumer of ``build_tag`` under
+       ``build_start``, passed in 12 s. In ``chv_win_top`` the tag reaches
+       no other unit
 m30    ``chv_vnu_bank`` harness, passed under two assumptions that are not
        proved of ``chv_vnu``: a row is never loaded in the cycle of a visit,
-       and a row is visited with its first flag before any other visit
+       and a row is visited with its first flag before any other visit. The
+       row is waived, so ``make mutants`` does not run it
 =====  ======================================================================
 
 Each kind of proof was checked against a fault that must show, on commit
@@ -1581,7 +1600,13 @@ fails (120 s), and the ``chv_osc`` miter of the killed row m17 fails at
 frame 7 (1,090 s). Two controls of an earlier run were not repeated:
 inverting the snapshot write data in the faulty copy, which failed on the
 cut write data, and a consumer copy of ``chv_bt`` whose ``sum_exact`` may
-differ at all times, which failed.
+differ at all times, which failed. The proofs of m07, m49 and m60 were
+checked in the same way with the scripts of commit ``04ede18``. The
+``chv_code`` miter of m08 with the cut and sizes of m09 failed again
+(39 s), the ``chv_win_build`` miter of the killed row m48 failed at step 3
+(15 s), comparing ``build_tag`` of m60 at all times failed at step 1, and a
+consumer copy of ``chv_win_build`` whose ``build_tag`` may differ at all
+times failed at step 2.
 
 The checks of a faulty copy alone also end in ``abc pdr``. Their times are
 those of ``make mutants`` on commit ``f87f94f`` (``MUTANT_JOBS=2``), with the
@@ -1612,13 +1637,22 @@ its results reachable.
 Results
 ~~~~~~~
 
-``make mutants`` on commit ``cb851d5`` (``MUTANT_JOBS=3``) killed 23 rows,
-proved 5 equivalent and listed the 2 waived rows, with no row open. It took
-468 s. Every test named in the table passed on the unchanged copy.
+``make mutants`` on commit ``04ede18`` (``MUTANT_JOBS=6``) ran all 62 rows
+in 224 s. It killed 50, proved 11 equivalent and listed the one waived row
+(m30), with no row open or known. Every test named in the table passed on
+the unchanged copy. Of the decoder rows m01 to m30, 23 are killed, six (m01,
+m07, m09, m15, m23 and m25) are proved equivalent and m30 is waived. The
+post-processor rows m31 to m46 and the manager rows m47 to m62 have their
+results in the post-processor and manager verification plans.
 
-The post-processor rows m31 to m46 were run on their own, and their results
-are given in the post-processor verification plan. Thirteen are killed and
-three (m36, m41 and m42) are proved equivalent.
+No row has been drawn again and no row has left the table, so none was
+restored. The changes to rows since their draws are the following. Two rows
+were rewritten because their lines were gone (m04 and m05, below). Rows
+whose lines moved were given the new line numbers, m40 in
+``chv_osd_walk.v`` when the column walk left ``chv_osd_select.v``. Four rows
+were named against other tests: m28 (below), and m49, m50 and m60 in
+``497032a``, where ``registers`` became the test that kills m50. m07 was
+waived until its proof in ``04ede18``.
 
 The timing changes rewrote the lines of m04 and m05 in ``chv_cnu.v``. m04
 now widens the check-state read enable of the issue stage

@@ -814,13 +814,72 @@ Test                                 Checks
 ``test_minsum_quiet_stream``         an error-free stream leaves the frame zero
 ===================================  ==========================================
 
+Mutants
+-------
+
+Rows m47 to m62 of the mutant table ``dv/mutants/table.tsv`` belong to the
+manager. Each is one changed RTL line, a deliberate test bug that is applied
+only to a copy of ``rtl/``. The rows were drawn by ``dv/mutants/draw.py
+--draw win`` on commit ``024ab7e`` with a seed of their own, 8 on control
+lines and 8 on datapath lines, from every ``rtl/chv_win_*.v`` except
+``chv_win_top.v``. No line of ``chv_win_intake``, ``chv_win_submit`` or
+``chv_win_commit`` was drawn. Every row must be caught by a test of kind
+``win`` in the small build. The rows run with the other rows in ``make
+mutants``, and ``MUTANTS="m47 m48"`` selects rows.
+
+``make mutants`` on commit ``04ede18`` gave the following results. The tests
+named in the table passed on the unchanged copy.
+
+=====  =================  ==========  ==========  =====================  ============
+Row    Unit               Class       Operator    Test                   Result
+=====  =================  ==========  ==========  =====================  ============
+m47    ``win_build``      datapath    cond        ``random 1``           killed
+m48    ``win_build``      control     const       ``random 1``           killed
+m49    ``win_build``      control     const       ``resets 1``           equivalent
+m50    ``win_regs``       datapath    const       ``registers 1``        killed
+m51    ``win_regs``       datapath    const       ``start_refused 1``    killed
+m52    ``win_regs``       datapath    lor         ``start_refused 1``    killed
+m53    ``win_regs``       control     const       ``start_refused 1``    killed
+m54    ``win_regs``       control     cond        ``start_refused 1``    killed
+m55    ``win_regs``       control     cond        ``start_refused 1``    killed
+m56    ``win_scatter``    datapath    and         ``random 1``           killed
+m57    ``win_scatter``    control     const       ``random 1``           killed
+m58    ``win_scatter``    datapath    const       ``random 1``           killed
+m59    ``win_seq``        control     const       ``random 1``           killed
+m60    ``win_seq``        datapath    const       ``resets 1``           equivalent
+m61    ``win_seq``        datapath    const       ``random 1``           killed
+m62    ``win_seq``        control     cond        ``random 1``           killed
+=====  =================  ==========  ==========  =====================  ============
+
+A bound checker killed twelve rows, and a testbench error killed m50 (a
+register read after the reset) and m57 (a stream that did not end).
+
+m49 and m60 change reset values and pass all 27 ``win`` lines of the small
+build with the fault in place. Both are proved equivalent by miters, as the
+Chivilcoy-BP verification plan describes in its section "Proofs of
+equivalence":
+
+* m49 sets the packer's last-beat flag ``last_in_reg`` of ``chv_win_build``
+  in reset. The flag is read only through ``beat_ready`` while a packet is
+  open, and a packet opens only at a packet start, which clears the flag. A
+  miter of every output of ``chv_win_build`` proves the row.
+* m60 sets the build's tag ``build_tag_reg`` of ``chv_win_seq`` to all ones
+  in reset. The tag goes only to ``chv_win_build``, which loads it at a
+  packet start under ``build_start``, and every build start loads the tag
+  register. One step compares ``build_tag`` of ``chv_win_seq`` only under
+  ``build_start``. The other proves that two faultless copies of
+  ``chv_win_build`` whose ``build_tag`` differs outside ``build_start`` give
+  the same outputs.
+
+No manager row is waived.
+
 Not covered
 -----------
 
-Formal proofs of the manager, line and branch coverage of its RTL and its
-mutants are to come. Until then its verification rests on the simulation
-tests, the bound checkers and the system test, and the covergroups are
-reported but not required.
+Formal proofs of the manager and line and branch coverage of its RTL are to
+come. Until then its verification rests on the simulation tests, the bound
+checkers, the mutants and the system test, and the covergroups are reported
+but not required.
 
 ``STATUS``, ``ROUNDS_IN``, ``ROUNDS_DONE`` and the counters are compared only
 while the block is quiet, a frame read during a result or a commit is not
