@@ -385,8 +385,9 @@ killed by a bound checker and the other nine by a testbench error.
 Three rows survive every test, and each changes a value set in reset. m36
 sets the tag registers of both job buffers to all ones in reset. m41 and m42
 set ``local_valid_reg`` and ``place_valid_reg`` of ``chv_osd_select`` to 1
-instead of 0 in reset, at the take and at a core abort. Each passed all 32
-``osd`` lines of the small build. A miter of ``chv_osd_top`` (m36) or of
+instead of 0 in reset, at the take and at a core abort. Each passes all 45
+``osd`` lines of the small build with the fault in place (run on commit
+``41df4d4``). A miter of ``chv_osd_top`` (m36) or of
 ``chv_osd_select`` (m41, m42) reached the 1,200 s limit of SymbiYosys while
 its model was still being prepared, so each row is proved equivalent on its
 faulty copy alone, by the checkers of ``dv/mutants/proofs/steps.tsv``:

@@ -1556,11 +1556,11 @@ out-of-range selects are mapped, because a part select indexed by a product
 (``offset_reg`` and ``job_hist`` in ``chv_osd_select``) otherwise becomes a
 shift by a 32-bit amount, which maps to about 800,000 multiplexers.
 
-Every proof below but m49 ends in ``abc scorr``, whose one-step induction
-matches every register of the faultless unit with its twin, after which
-``pdr`` closes at frame 1. In m49 the flag's difference reaches the fill and
-beat registers, so ``scorr`` leaves them unmatched and ``pdr`` finds the
-invariant itself. The times are those of ``make mutants`` on commit
+Every proof below but m49 and m30 ends in ``abc scorr``, whose one-step
+induction matches every register of the faultless unit with its twin, after
+which ``pdr`` closes at frame 1. In m49 one-step induction cannot show that
+the flag's difference never reaches the packer's fill and beat registers, so
+``scorr`` leaves them unmatched and ``pdr`` finds the invariant itself. The times are those of ``make mutants`` on commit
 ``04ede18`` (``MUTANT_JOBS=6`` on eight cores), with the reading of the unit
 by ``miter.py`` included.
 
@@ -1581,7 +1581,9 @@ m09    ``chv_code`` miter of every output with its four memories cut, at
        earlier run, still building its model
 m07    ``chv_code`` miter with the cut and sizes of m09, passed in 31 s.
        Before the memories were cut, the miter at the small build's sizes
-       was stopped at 6 GB while its model was built
+       was stopped at 6 GB while its model was built. With the cut at those
+       sizes it reached the 1,200 s limit in a run by hand on ``04ede18``,
+       after 13 minutes of building its model
 m49    ``chv_win_build`` miter of every output, passed in 192 s
 m60    ``chv_win_seq`` with ``build_tag`` compared under ``build_start``,
        passed in 7 s, and ``chv_win_build`` consumer of ``build_tag`` under
@@ -1649,10 +1651,13 @@ No row has been drawn again and no row has left the table, so none was
 restored. The changes to rows since their draws are the following. Two rows
 were rewritten because their lines were gone (m04 and m05, below). Rows
 whose lines moved were given the new line numbers, m40 in
-``chv_osd_walk.v`` when the column walk left ``chv_osd_select.v``. Four rows
-were named against other tests: m28 (below), and m49, m50 and m60 in
-``497032a``, where ``registers`` became the test that kills m50. m07 was
-waived until its proof in ``04ede18``.
+``chv_osd_walk.v`` when the column walk left ``chv_osd_select.v``. Eight
+rows name another test than their draw gave them. After the first run
+(``df5e8f6``) m06, m10, m12, m20 and m22 were named against the tests that
+catch them, and m28 against ``search_random``, which it later left again
+(below). m49, m50 and m60 were named against other tests in ``497032a``,
+where ``registers`` became the test that kills m50. m07 was waived until its
+proof in ``04ede18``.
 
 The timing changes rewrote the lines of m04 and m05 in ``chv_cnu.v``. m04
 now widens the check-state read enable of the issue stage

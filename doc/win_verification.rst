@@ -855,7 +855,7 @@ A bound checker killed twelve rows, and a testbench error killed m50 (a
 register read after the reset) and m57 (a stream that did not end).
 
 m49 and m60 change reset values and pass all 27 ``win`` lines of the small
-build with the fault in place. Both are proved equivalent by miters, as the
+build with the fault in place (run on commit ``04ede18``). Both are proved equivalent by miters, as the
 Chivilcoy-BP verification plan describes in its section "Proofs of
 equivalence":
 
