@@ -855,9 +855,9 @@ A bound checker killed twelve rows, and a testbench error killed m50 (a
 register read after the reset) and m57 (a stream that did not end).
 
 m49 and m60 change reset values and pass all 27 ``win`` lines of the small
-build with the fault in place (run on commit ``04ede18``). Both are proved equivalent by miters, as the
-Chivilcoy-BP verification plan describes in its section "Proofs of
-equivalence":
+build with the fault in place (run on commit ``04ede18``). Both are proved
+equivalent by miters, as the Chivilcoy-BP verification plan describes in its
+section "Proofs of equivalence":
 
 * m49 sets the packer's last-beat flag ``last_in_reg`` of ``chv_win_build``
   in reset. The flag is read only through ``beat_ready`` while a packet is
