@@ -1363,15 +1363,15 @@ each. They are deliberate test bugs, and every one is applied only to a copy
 of ``rtl/`` in the build folder. The product holds no switch for them.
 
 The table holds 62 rows. Rows m01 to m30 were drawn on the decoder units, 15
-on control lines and 15 on datapath lines. Rows m31 to m46 were drawn later on
-the post-processor units and rows m47 to m62 on the sliding-window manager's
-units, 8 on control lines and 8 on datapath lines in each draw. The three
-draws are scored as one table, so the two waivers are shared by all 62 rows.
-Every draw is committed before any run. A row leaves the table only when its copy
-does not build. When the RTL moves a row's line, the row is given the line's
-new number. When the line itself is gone, the row is replaced by the same
-operator on the code that took over the line's job, and its note says so.
-Later draws only add rows.
+on control lines and 15 on datapath lines. Rows m31 to m46 were drawn later
+on the post-processor units and rows m47 to m62 on the sliding-window
+manager's units, 8 on control lines and 8 on datapath lines in each draw.
+The three draws are scored as one table, so the two waivers are shared by
+all 62 rows. Every draw is committed before any run. A row leaves the table
+only when its copy does not build. When the RTL moves a row's line, the row
+is given the line's new number. When the line itself is gone, the row is
+replaced by the same operator on the code that took over the line's job, and
+its note says so. Later draws only add rows.
 
 =========  ==============================================================
 Column     Contents
@@ -1560,9 +1560,9 @@ Every proof below but m49 and m30 ends in ``abc scorr``, whose one-step
 induction matches every register of the faultless unit with its twin, after
 which ``pdr`` closes at frame 1. In m49 one-step induction cannot show that
 the flag's difference never reaches the packer's fill and beat registers, so
-``scorr`` leaves them unmatched and ``pdr`` finds the invariant itself. The times are those of ``make mutants`` on commit
-``04ede18`` (``MUTANT_JOBS=6`` on eight cores), with the reading of the unit
-by ``miter.py`` included.
+``scorr`` leaves them unmatched and ``pdr`` finds the invariant itself. The
+times are those of ``make mutants`` on commit ``04ede18`` (``MUTANT_JOBS=6``
+on eight cores), with the reading of the unit by ``miter.py`` included.
 
 =====  ======================================================================
 Row    Proof
