@@ -171,7 +171,7 @@ test:
 	$(PYTHON) dv/run_tests.py $(TEST_ARGS)
 
 mutants:
-	$(call check_tools,$(SIM_TOOLS) sby yosys yosys-abc)
+	$(call check_tools,$(SIM_TOOLS) sby yosys yosys-abc yices-smt2 bitwuzla)
 	dv/mutants/run.sh $(MUTANTS)
 
 coverage: SIM_COMPILE = $(COV_COMPILE)

@@ -214,6 +214,7 @@ def main():
     parser.add_argument("--build", help="build of the file list, by default the small build of the row's block")
     parser.add_argument("--module", help="module to compare, by default the one of the row's file")
     parser.add_argument("--depth", type=int, default=20)
+    parser.add_argument("--solver", default="yices", help="SMT solver of the prove and bmc tasks")
     parser.add_argument("--cut-memories", action="store_true",
                         help="replace the RAM wrappers by shared read data and compare their inputs")
     parser.add_argument("--fold-selects", action="store_true",
@@ -343,8 +344,8 @@ timeout 1200
 
 [engines]
 pdr: abc scorr; pdr
-prove: smtbmc yices
-bmc: smtbmc yices
+prove: smtbmc {args.solver}
+bmc: smtbmc {args.solver}
 
 [script]
 {read}

@@ -12,18 +12,29 @@ if [ $# -lt 1 ]; then
   exit 2
 fi
 id=$1
-task=${2:-pdr}
+# a task given here replaces the task of every step
+forced=${2:-}
 
 copy=$("$root/dv/mutants/run.sh" --copy "$id") || exit 1
 
 # one step per line of the steps table, or one plain miter of the row's unit
-mapfile -t lines < <(grep -v '^#' "$steps" | tail -n +2 | awk -F'\t' -v id="$id" '$1 == id { print $2 "\t" $3 }')
-[ "${#lines[@]}" -gt 0 ] || lines=("unit	")
+mapfile -t lines < <(grep -v '^#' "$steps" | tail -n +2 | awk -F'\t' -v id="$id" '$1 == id { print $2 "\t" $3 "\t" $4 }')
+[ "${#lines[@]}" -gt 0 ] || lines=("unit	pdr	")
 
 failed=0
 for line in "${lines[@]}"; do
-  step=${line%%	*}
-  read -r -a options <<<"${line#*	}"
+  IFS=$'\t' read -r step task rest <<<"$line"
+  read -r -a options <<<"$rest"
+
+  # a bounded check is never a proof, so the table may name only an unbounded task
+  case "$task" in
+    pdr | prove) ;;
+    *)
+      echo "$id $step: the task '$task' in $steps is not pdr or prove" >&2
+      exit 1
+      ;;
+  esac
+  task=${forced:-$task}
   work="$out/$id/proof_$step"
   rm -rf "$work"
   "$python" "$root/dv/mutants/miter.py" "$id" "$copy" "$work" "${options[@]}" >/dev/null || exit 1

@@ -38,16 +38,18 @@ module mutant_miter #(
   // the decoder visits a row with its first flag before any later check of the sweep
   logic [ROWS-1:0] visited = '0;
   always_ff @(posedge clk) begin
-    if (init_en) begin
-      visited[init_row] <= 1'b0;
-    end else if (os_en) begin
-      visited[os_row] <= 1'b1;
+    for (int row = 0; row < ROWS; row++) begin
+      if (init_en && init_row == row) begin
+        visited[row] <= 1'b0;
+      end else if (os_en && os_row == row) begin
+        visited[row] <= 1'b1;
+      end
     end
   end
-  always_comb if (os_en && !os_first) assume (visited[os_row]);
+  always_comb if (reset_done && os_en && !os_first) assume (visited[os_row]);
 
   // rows are loaded while no sweep runs
-  always_comb assume (!(init_en && os_en));
+  always_comb if (reset_done) assume (!(init_en && os_en));
 
   wire [`CHV_POST_W-1:0] gold_rd_post;
   wire [`CHV_POST_W-1:0] mutant_rd_post;
