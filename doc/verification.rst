@@ -1494,17 +1494,19 @@ Proofs of equivalence
 ~~~~~~~~~~~~~~~~~~~~~
 
 A survivor that no test can catch is shown equivalent with a miter.
-``dv/mutants/prove.sh <id>`` builds the copy of the row, renames the
-modules of the faulty file, and writes a harness that holds the unchanged
-and the faulty unit with shared inputs. The first cycle is a reset, and
-later cycles may reset again. Every output is asserted equal from the end
-of the first reset. Registers without a reset start at zero in both units,
-so the proof covers that one power-up state. The harness is proved with
-``abc pdr`` after ``scorr`` in SymbiYosys, with the small build. A task can
-be named as the second argument (``prove`` for k-induction, ``bmc``), and
-only a passing ``pdr`` or ``prove`` task counts as a proof. The RTL is read
-by ``read_slang`` with its unroll limit raised to one million, because the
-rank compare of ``chv_osc_merge`` unrolls past the default of 4,000.
+``dv/mutants/prove.sh <id>`` builds the copy of the row, renames the modules
+of the faulty file, and writes a harness that holds the unchanged and the
+faulty unit with shared inputs. The first cycle is a reset, and later cycles
+may reset again. Every output is asserted equal from the end of the first
+reset. Registers without a reset start at zero in both units, so the proof
+covers that one power-up state. The harness is proved with ``abc pdr`` after
+``scorr`` in SymbiYosys, with the small build. A step of
+``dv/mutants/proofs/steps.tsv`` may name ``prove`` instead, k-induction with
+the SMT solver of ``--solver`` (Yices by default). Only a passing ``pdr`` or
+``prove`` task counts as a proof. A task given as the second argument of
+``prove.sh`` replaces the task of every step, for a run by hand. The RTL is
+read by ``read_slang`` with its unroll limit raised to one million, because
+the rank compare of ``chv_osc_merge`` unrolls past the default of 4,000.
 
 A fault in a reset value changes an output of its unit, so such a row is
 proved in steps, listed in ``dv/mutants/proofs/steps.tsv``. One step
@@ -1549,12 +1551,16 @@ signals read the faulty register is stated in the row's status and was
 established by reading the RTL, so the proof covers the row only together
 with that statement. ``--expose`` turns internal wires of the unit into
 outputs for the checker. ``--free-unit`` removes a unit and leaves its
-outputs free, which only adds behaviour. The checker may then assume of those
-outputs only what another step of the same row asserts of that unit alone,
-with the same monitor. ``--fold-selects`` runs ``peepopt`` before
-out-of-range selects are mapped, because a part select indexed by a product
-(``offset_reg`` and ``job_hist`` in ``chv_osd_select``) otherwise becomes a
-shift by a 32-bit amount, which maps to about 800,000 multiplexers.
+outputs free, which only adds behaviour. The checker may then assume of
+those outputs only what another step of the same row asserts of that unit
+alone, with the same monitor. A step on a unit that encloses the faulty one
+names every module in between with ``--through``, so that each gets a faulty
+twin. ``--keep-memories`` keeps the RAM models of the checked unit with any
+power-up contents, where the checker needs what the memories hold.
+``--fold-selects`` runs ``peepopt`` before out-of-range selects are mapped,
+because a part select indexed by a product (``offset_reg`` and ``job_hist``
+in ``chv_osd_select``) otherwise becomes a shift by a 32-bit amount, which
+maps to about 800,000 multiplexers.
 
 Every proof below but m49 and m30 ends in ``abc scorr``, whose one-step
 induction matches every register of the faultless unit with its twin, after
@@ -1589,11 +1595,41 @@ m60    ``chv_win_seq`` with ``build_tag`` compared under ``build_start``,
        passed in 7 s, and ``chv_win_build`` consumer of ``build_tag`` under
        ``build_start``, passed in 12 s. In ``chv_win_top`` the tag reaches
        no other unit
-m30    ``chv_vnu_bank`` harness, passed under two assumptions that are not
-       proved of ``chv_vnu``: a row is never loaded in the cycle of a visit,
-       and a row is visited with its first flag before any other visit. The
-       row is waived, so ``make mutants`` does not run it
+m30    ``chv_vnu_bank`` miter of every output in ``proofs/m30.sv``, under
+       two facts from the end of the first reset: a row is never loaded in
+       the cycle of a visit, and after its load a row is visited with its
+       first flag before any other visit, passed in 3 s. Four checkers
+       on the faulty copy prove the facts, as the next paragraph describes
 =====  ======================================================================
+
+The facts of m30 are proved of the decoder in four more steps. The ``top``
+step checks ``chv_top`` with ``chv_code``, ``chv_regs_q``, ``chv_cnu``,
+``chv_synd``, ``chv_osc`` and the decide, snapshot and search units of
+``chv_bt`` removed. It follows one free variable, held from power-up, to the
+ports of its bank and asserts both facts there, with the order of rows
+through the pipeline and, at the os stage, that every active lane names a
+bank whose os enable is set. It assumes only what three steps prove of the
+removed units alone. The ``code`` step shows on ``chv_code``, with its
+memories kept, that a run of rows read in order from row 0 gives a
+variable's first row its first flag, that a row holds each bank once, that
+the committed size holds while jobs run and stays in range, and that a
+failed code reports a fault code. The ``regs`` step shows on ``chv_regs_q``
+that no commit is requested while jobs run and that an error-free job at the
+head of the queue has had a committed code ever since. The ``search`` step
+shows that a trial of ``chv_bt_search`` starts only in the launch state. The
+``code`` step assumes in turn that rows are read only while the code is
+frozen, which the ``top`` step asserts. It assumes this of earlier cycles
+only, so the two steps hold together by induction on time. ``code`` and
+``top`` pass k-induction at depth 1 with Bitwuzla, in 119 s and 56 s in
+``make mutants`` on commit ``40bc0f1``, and ``regs`` and ``search`` pass
+``pdr`` in under a second each. ``code``, ``regs`` and ``top`` run at
+``N_MAX`` 128, ``M_MAX`` 128, ``E_MAX`` 256 and ``W_MAX`` 4, which leaves a
+table of four rows, and the bank miter at the small build's 64 rows a bank.
+That the touch bit leaves a bank only through the update of a visit, which
+ignores it under the first flag, was established by reading ``chv_vnu``. The
+code and top checkers take their widths from the ports they read and stop at
+elaboration where the table layout or the row count differs from what they
+name.
 
 Each kind of proof was checked against a fault that must show, on commit
 ``cb851d5``. Comparing ``res_sweeps`` of m01 at all times fails (82 s), the
@@ -1604,11 +1640,18 @@ inverting the snapshot write data in the faulty copy, which failed on the
 cut write data, and a consumer copy of ``chv_bt`` whose ``sum_exact`` may
 differ at all times, which failed. The proofs of m07, m49 and m60 were
 checked in the same way with the scripts of commit ``04ede18``. The
-``chv_code`` miter of m08 with the cut and sizes of m09 failed again
-(39 s), the ``chv_win_build`` miter of the killed row m48 failed at step 3
-(15 s), comparing ``build_tag`` of m60 at all times failed at step 1, and a
-consumer copy of ``chv_win_build`` whose ``build_tag`` may differ at all
-times failed at step 2.
+``chv_code`` miter of m08 with the cut and sizes of m09 failed again (39 s),
+the ``chv_win_build`` miter of the killed row m48 failed at step 3 (15 s),
+comparing ``build_tag`` of m60 at all times failed at step 1, and a consumer
+copy of ``chv_win_build`` whose ``build_tag`` may differ at all times failed
+at step 2. The m30 steps were checked in the same way while they were
+written, each with its assertion replaced by one that must fail: the bank
+miter without the first-flag fact (step 1), a trial that never starts (step
+4), no error-free job at the head of the queue (step 4), no run that reads
+the variable in a lane without its first flag (step 21, by bounded model
+checking), every visit of the variable's row with its first flag (step 19),
+the first-flag assertion of ``top`` without the first-flag fact of ``code``
+(step 9) and no valid os stage (step 9). Each failed.
 
 The checks of a faulty copy alone also end in ``abc pdr``. Their times are
 those of ``make mutants`` on commit ``f87f94f`` (``MUTANT_JOBS=2``), with the
@@ -1639,11 +1682,11 @@ its results reachable.
 Results
 ~~~~~~~
 
-``make mutants`` on commit ``04ede18`` (``MUTANT_JOBS=6``) ran all 62 rows
-in 224 s. It killed 50, proved 11 equivalent and listed the one waived row
-(m30), with no row open or known. Every test named in the table passed on
-the unchanged copy. Of the decoder rows m01 to m30, 23 are killed, six (m01,
-m07, m09, m15, m23 and m25) are proved equivalent and m30 is waived. The
+``make mutants`` on commit ``40bc0f1`` (``MUTANT_JOBS=6``) ran all 62 rows
+in 227 s. It killed 50 and proved 12 equivalent, with no row open, known or
+waived. Every test named in the table passed on the unchanged copy. Of the
+decoder rows m01 to m30, 23 are killed and seven (m01, m07, m09, m15, m23,
+m25 and m30) are proved equivalent. The
 post-processor rows m31 to m46 and the manager rows m47 to m62 have their
 results in the post-processor and manager verification plans.
 
@@ -1656,8 +1699,8 @@ rows name another test than their draw gave them. After the first run
 (``df5e8f6``) m06, m10, m12, m20 and m22 were named against the tests that
 catch them, and m28 against ``search_random``, which it later left again
 (below). m49, m50 and m60 were named against other tests in ``497032a``,
-where ``registers`` became the test that kills m50. m07 was waived until its
-proof in ``04ede18``.
+where ``registers`` became the test that kills m50. m07 and m30 were waived
+until their proofs in ``04ede18`` and ``40bc0f1``.
 
 The timing changes rewrote the lines of m04 and m05 in ``chv_cnu.v``. m04
 now widens the check-state read enable of the issue stage
