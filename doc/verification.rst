@@ -1598,8 +1598,9 @@ m60    ``chv_win_seq`` with ``build_tag`` compared under ``build_start``,
 m30    ``chv_vnu_bank`` miter of every output in ``proofs/m30.sv``, under
        two facts from the end of the first reset: a row is never loaded in
        the cycle of a visit, and after its load a row is visited with its
-       first flag before any other visit, passed in 3 s. Four checkers
-       on the faulty copy prove the facts, as the next paragraph describes
+       first flag before any other visit, passed in 3 s on ``40bc0f1``.
+       Four checkers on the faulty copy prove the facts, as the next
+       paragraph describes
 =====  ======================================================================
 
 The facts of m30 are proved of the decoder in four more steps. The ``top``
@@ -1686,9 +1687,9 @@ Results
 in 227 s. It killed 50 and proved 12 equivalent, with no row open, known or
 waived. Every test named in the table passed on the unchanged copy. Of the
 decoder rows m01 to m30, 23 are killed and seven (m01, m07, m09, m15, m23,
-m25 and m30) are proved equivalent. The
-post-processor rows m31 to m46 and the manager rows m47 to m62 have their
-results in the post-processor and manager verification plans.
+m25 and m30) are proved equivalent. The post-processor rows m31 to m46 and
+the manager rows m47 to m62 have their results in the post-processor and
+manager verification plans.
 
 No row has been drawn again and no row has left the table, so none was
 restored. The changes to rows since their draws are the following. Two rows
