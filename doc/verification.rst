@@ -1630,7 +1630,9 @@ That the touch bit leaves a bank only through the update of a visit, which
 ignores it under the first flag, was established by reading ``chv_vnu``. The
 code and top checkers take their widths from the ports they read and stop at
 elaboration where the table layout or the row count differs from what they
-name.
+name. The monitors that one step asserts and another assumes are included
+from ``m30_code_monitor.svh`` and ``m30_regs_monitor.svh``, so both steps
+read the same text.
 
 Each kind of proof was checked against a fault that must show, on commit
 ``cb851d5``. Comparing ``res_sweeps`` of m01 at all times fails (82 s), the

@@ -309,8 +309,9 @@ def main():
         miter.write_text(generic_miter(module, ports, when, consumer, cut))
 
     if args.observe:
-        # only the logic that the checker reads is kept
-        read = "\n".join([f"read_rtlil {unit}", f"read_verilog -sv -formal {miter}", "hierarchy -top mutant_miter",
+        # only the logic that the checker reads is kept, and a checker may include files of proofs/
+        read = "\n".join([f"read_rtlil {unit}", f"read_verilog -sv -formal -I {PROOFS} {miter}",
+                          "hierarchy -top mutant_miter",
                           "proc", "flatten", "opt_clean -purge"])
     elif args.cut_memories:
         if harness.exists():

@@ -1,10 +1,6 @@
   `default_nettype none
 
-  // The codes are copied from chv_defs.vh, because the harness is read without the RTL's
-  // include path.
-  localparam [1:0] CODE_COMMITTED = 2'd2;
-  localparam [1:0] CODE_FAILED = 2'd3;
-  localparam [7:0] ERR_NONE = 8'h00;
+  `include "m30_codes.svh"
 
   // job queue
   wire [$bits(in_code_state)-1:0] regs_code_state = in_code_state;
@@ -15,16 +11,7 @@
   wire regs_jobq_valid = mutant_jobq_valid;
   wire [$bits(mutant_jobq_head_err)-1:0] regs_head_err = mutant_jobq_head_err;
 
-  // jobs active in every cycle since one in which the code was committed
-  logic anchor_before = 1'b0;
-  wire anchor = regs_jobs_active && (anchor_before || regs_code_state == CODE_COMMITTED);
-
-  always_ff @(posedge clk) anchor_before <= shared_rst_n && anchor;
-
-  wire regs_commit_ok = !regs_commit_req || !regs_jobs_active;
-  wire regs_active_ok = (!regs_run_active || regs_jobs_active) &&
-      (!regs_jobq_valid || regs_jobs_active);
-  wire regs_job_ok = !regs_jobq_valid || regs_head_err != ERR_NONE || anchor;
+  `include "m30_regs_monitor.svh"
 
   always_comb begin
     if (reset_done) begin
